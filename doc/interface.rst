@@ -1,0 +1,918 @@
+Tiaki-TRG interface specification
+=================================
+
+Tiaki-TRG is an anticoincidence trigger for a space gamma-ray telescope. It
+conditions 192 discriminator readouts from 96 scintillator tiles, receives 16
+front-end links from the tracker and calorimeter towers, runs a two-layer
+spiking classifier, and makes one accept or reject decision for every event at
+a fixed latency. Accepted events leave as messages on an AXI4-Stream port.
+Configuration and housekeeping use an APB4 slave.
+
+This document specifies everything that can be seen at the ports and in the
+registers. The units behind them are described in the architecture document.
+All numbers are given for the shipped build. The proof build has 2 tiles (4
+readouts), 2 towers, 2 cores of 2 neurons, 2 output neurons and 2 engines.
+
+Parameters
+----------
+
+================  =======  ======  ==========================================
+Parameter         Shipped  Proof   Meaning
+================  =======  ======  ==========================================
+N_TILES           96       2       Scintillator tiles, two readouts each
+N_TOWERS          16       2       Towers and front-end links
+N_CORES           16       2       Layer-1 cores
+N_NPC             8        2       Neurons per core
+N_OUT             16       2       Output neurons
+N_ENG             16       2       Trigger engines
+================  =======  ======  ==========================================
+
+Derived sizes: N_RO = 2 * N_TILES readouts, and N_SPK = N_TILES + 10 * N_TOWERS
+spike inputs (256 in the shipped build).
+
+Ports
+-----
+
+=====================  ====  ===========  ==================================================
+Port                   Dir   Width        Description
+=====================  ====  ===========  ==================================================
+clk                    in    1            Core clock, 96 MHz
+rst_n                  in    1            Reset, active low, asynchronous to clk
+readout_i              in    N_RO         Discriminator lines. Tile t is read by readout 2t (A) and 2t+1 (B)
+link_data_i            in    8*N_TOWERS   One byte per cycle per link, link T in bits [8T+7:8T], synchronous to clk
+pps_i                  in    1            Pulse per second, asynchronous
+mission_time_i         in    32           Mission seconds, synchronous. Bits [20:0] are used
+mission_time_valid_i   in    1            Strobe for mission_time_i
+busy_i                 in    1            Data acquisition busy, asynchronous
+s_apb_psel             in    1            APB4 select
+s_apb_penable          in    1            APB4 enable
+s_apb_pwrite           in    1            APB4 write
+s_apb_paddr            in    16           APB4 byte address
+s_apb_pwdata           in    32           APB4 write data
+s_apb_pstrb            in    4            APB4 write strobes
+s_apb_pprot            in    3            APB4 protection (ignored)
+s_apb_prdata           out   32           APB4 read data
+s_apb_pready           out   1            APB4 ready
+s_apb_pslverr          out   1            APB4 error
+trigger_accept_o       out   1            One-cycle accept strobe at t0 + L
+m_axis_tvalid          out   1            Message stream valid
+m_axis_tready          in    1            Message stream ready
+m_axis_tdata           out   32           Message stream data
+m_axis_tlast           out   1            Last word of a message
+fault_irq_o            out   1            Fault interrupt, level
+=====================  ====  ===========  ==================================================
+
+Timing convention
+-----------------
+
+The block has one clock and one clock domain. Cycle n is the clock period that
+begins with rising edge n. A value "during cycle n" is the value of a signal
+between edges n and n+1. An input driven during cycle n is sampled at edge n+1.
+
+``rst_n`` passes a two-flop synchronizer. Cycle 0 begins with the second rising
+edge at which ``rst_n`` is sampled high, and every cycle number in this document
+counts from there. The ELAPSED counter reads n during cycle n. ``rst_n`` must be
+held low for at least four cycles.
+
+The time base is the low 16 bits of ELAPSED. Stamps such as t0 are time base
+values, and all arithmetic on them is modulo 2^16.
+
+Normal operation
+----------------
+
+An event is made of hits that pass the front end and reach the trigger window
+logic. Every hit and frame arrives at a cycle fixed by the configuration alone.
+The window logic opens a window at cycle t0 on the rising edge of an enabled
+opener source. The window collects a condition summary over W cycles. At exactly
+t0 + L the block decides the event, pulses ``trigger_accept_o`` if it is
+accepted, and queues its message. Nothing in the main path ever stalls.
+
+Input conditioner
+~~~~~~~~~~~~~~~~~
+
+Each readout r is synchronized, so its level is s(n) = readout_i[r] during cycle
+n - 2.
+
+The glitch filter has the readout's minimum width w (1 to 15) and holdoff h (0
+to 63). With run(n) the count of consecutive cycles up to n - 1 in which s was
+high (saturating at 15), and hold(n) the holdoff count:
+
+- fire(n) = s(n) and run(n) + 1 = w and hold(n) = 0
+- run(n+1) = s(n) ? min(run(n) + 1, 15) : 0
+- hold(n+1) = fire(n) ? h : max(hold(n) - 1, 0)
+- the readout pulse is p(n+1) = fire(n)
+
+A line that goes high during cycle m and stays high for at least w cycles
+gives one pulse, during cycle m + w + 2. A line stuck high gives one pulse. A
+pulse that would fall inside the holdoff is lost, and the line must go low
+before it can fire again.
+
+Each tile merges its readouts A and B. In AND mode (the default), the tile hits
+when both readouts pulse within the A/B window a (1 to 15 cycles). With
+winX(n) a per-readout count and recent_X(n) = p_X(n) or winX(n) != 0:
+
+- hit(n) = recent_A(n) and recent_B(n) and (p_A(n) or p_B(n))
+- winX(n+1) = 0 if hit(n), else a - 1 if p_X(n), else max(winX(n) - 1, 0)
+
+In OR mode, hit(n) = p_A(n) or p_B(n). A masked readout drops out. With one
+readout masked, hit(n) is the pulse of the other one in either mode. A tile
+with both readouts masked never hits and is unavailable. The tile hit is
+registered, h(n+1) = hit(n), and so is the unavailable flag.
+
+Link frames
+~~~~~~~~~~~
+
+Each link carries 8-byte frames, one every 8 cycles.
+
+====  ========================================================================
+Byte  Content
+====  ========================================================================
+0     Sync byte 0xBC
+1     Sequence number [7:4], front-end flags [3:0]
+2     Tracker x-view layer hits, bit i is layer i
+3     Tracker y-view layer hits, bit i is layer i
+4     Calorimeter low-energy sum, unsigned
+5     Calorimeter high-energy sum, unsigned
+6     Reserved, zero
+7     CRC-8 over bytes 1 to 6: polynomial 0x07, initial value 0, no reflection, no final XOR
+====  ========================================================================
+
+Front-end flag 0 (FE_ERROR) marks the frame's data as unusable, so its tower
+reads unknown for that frame period. Flags 3 to 1 are only reported in the link
+status register. The sequence number advances by one, modulo 16, every frame.
+
+Frame F is the frame whose sync byte is on ``link_data_i`` during cycle F. A
+frame is good when its sync byte is 0xBC and its CRC matches.
+
+The receiver hunts at all eight byte alignments in parallel. It locks when two
+consecutive good frames at one alignment carry consecutive sequence numbers. In
+lock it expects the next frame 8 cycles after the last one, and expects its
+sequence number to be one more than that of the previous frame slot. A frame in
+lock that has a bad sync byte, a bad CRC or an unexpected sequence number is
+discarded. Four consecutive discarded frames drop lock, and the receiver hunts
+again. A link on which clean frames resume relocks within 32 cycles of the
+start of the first clean frame.
+
+The tower state of link T is what the rest of the block sees of the tower. It
+changes at cycle F + 10 for each frame slot F in lock:
+
+- a good frame with FE_ERROR clear: known, with the frame's x, y and both sums
+- a discarded frame, or a good one with FE_ERROR set: unknown, all primitives zero
+
+The frame that completes lock updates the state. From the cycle at which the
+fourth discarded frame updates it, and for as long as the link is out of lock,
+the tower is unknown. The first good frame of a hunt does not update the state.
+
+The receiver counts CRC errors (good sync, bad CRC), sync errors (bad sync
+byte), sequence errors (good sync and CRC, unexpected sequence) and lock losses,
+only while in lock. These 16-bit counters wrap and are cleared by the link
+group's local reset.
+
+Alignment and coincidence
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each tile and each tower has a delay d of 0 to 48 cycles. With h(n) the tile
+hit and T(n) the tower state, the delayed signals are hd(n) = h(n - d) and
+Td(n) = T(n - d). The tile unavailable flag follows the tile delay.
+
+Delayed signals are stretched, registered, by their windows (1 to 32 cycles):
+for a stretch S, x_s(n+1) = OR of x_d(n - j) for j = 0 to S - 1. Tiles and their
+unavailable flags use the ACD stretch. Tracker x and y layer bits use the
+tracker stretch. The calorimeter flags use the calorimeter stretch, where the
+low flag is "known and low sum >= low threshold" and the high flag is "known and
+high sum >= high threshold", with the thresholds of the active mode. A tower's
+unknown flag (not known) is stretched by the larger of the tracker and
+calorimeter stretches.
+
+The condition stage is registered again, c(n+1) = f(stretched signals at n):
+
+- layer i of tower T is coincident when its stretched x and y bits are both set
+- track[T] is set when three consecutive layers are coincident
+- veto[T] is the OR of the stretched hits of every tile mapped to T by the veto map
+- unknown_veto[T] is the OR of the stretched unavailable flags of those tiles
+- cal_low[T], cal_high[T], unknown[T] and tile[t] pass through
+
+So a tile that hits at h(n) is seen at the condition stage at n + d + 2, and a
+tower frame F at F + 12 + d.
+
+Trigger window
+~~~~~~~~~~~~~~
+
+Opener sources are each tower's track, cal_low and cal_high, each tile, the
+periodic pulse and the pattern match, enabled by class with the opener enables of
+the active mode. Each source is edge-detected on its own: rise(n) = c(n) and not
+c(n-1). A window opens at cycle t0 = n when an enabled source rises at n, no
+window is open, n is not the re-arm cycle, and windows are not inhibited at n.
+The window covers cycles t0 to t0 + W - 1. Cycle t0 + W is the re-arm cycle, so
+the next window can open at t0 + W + 1 at the earliest. Edges inside a window,
+in its re-arm cycle or while inhibited open nothing and are not remembered.
+
+The periodic pulse is set at cycles f + k * P for k >= 1, where P is CAL_PERIOD
+(0 disables it) and f is the flush cycle of the last commit (0 after reset).
+The pattern match is set while every tower in PATTERN_MASK has a track
+(PATTERN_MASK != 0).
+
+Over the window's cycles the condition summary ORs these bits:
+
+===  ==================  =======================================================
+Bit  Name                Set in a window cycle n when
+===  ==================  =======================================================
+0    TRACK               any tower has a track
+1    TRACK_VETOED        a tower's track rises at n and its veto is set
+2    TRACK_CLEAR         a tower's track rises at n, its veto is clear and its veto is not unknown
+3    CAL_LOW             any cal_low
+4    CAL_HIGH            any cal_high
+5    TILE                any stretched tile hit
+6    PERIODIC            the periodic pulse
+7    PATTERN             the pattern match
+8    UNKNOWN_TOWER       any tower unknown
+9    UNKNOWN_VETO        a tower's track rises at n and its veto is unknown
+10   FLYWHEEL            the time tag is flywheeling
+11   SPIKE_OVERFLOW      neural flag, see below
+12   WEIGHT_UNCORR       neural flag
+13   CORE_INVALID        neural flag
+14   NEURAL_HELD         neural flag
+15   reserved            zero
+===  ==================  =======================================================
+
+Bits 8 to 14 are the degradation flags, flag i being summary bit 8 + i.
+
+Front-end delay to t0
+~~~~~~~~~~~~~~~~~~~~~
+
+================================================  ================================
+Opener                                            t0
+================================================  ================================
+Tile, OR mode or one readout live, rising at m    m + w + 5 + d_tile
+Tile, AND mode, both rising at m                  m + max(w_A, w_B) + 5 + d_tile
+Tower track or calorimeter flag of frame F        F + 12 + d_tower
+================================================  ================================
+
+In AND mode the pulses must be less than a cycles apart, so the widths of A and
+B may differ by at most a - 1.
+
+Spike encoder
+~~~~~~~~~~~~~
+
+The spike inputs are the aligned (delayed, not stretched) signals, indexed as:
+
+=====================================  =======================================
+Index                                  Input
+=====================================  =======================================
+t (0 to N_TILES - 1)                   hd of tile t
+N_TILES + 8T + i                       delayed x and y of layer i of tower T, both set
+N_TILES + 8 N_TOWERS + 2T              delayed low calorimeter flag of tower T
+N_TILES + 8 N_TOWERS + 2T + 1          delayed high calorimeter flag of tower T
+=====================================  =======================================
+
+A spike input seen at cycle n reaches the window logic at cycle n + p, where
+p = 2 is the spike offset. A hit is a rising edge of a spike input. Time is
+divided into ticks of 16 cycles, tick k covering cycles 16k to 16k + 15 of the
+time base. Each input keeps a pending count pc of at most 3. In every cycle n:
+
+- a = pc(n) + hit(n)
+- at the last cycle of a tick, the input spikes for that tick if a > 0, and a is then reduced by one
+- if a > 3 the hit is dropped and counted as spike overflow, and a = 3
+- pc(n+1) = a
+
+The spike vector S(k) holds the spikes of tick k. A tick in which any hit is
+dropped carries the SPIKE_OVERFLOW flag. While the neural path is held at the
+last cycle of a tick, S(k) is zero, every pending count is cleared, hits are
+ignored (and not counted) and the tick carries NEURAL_HELD. A commit flush
+clears the pending counts.
+
+Neuron arithmetic
+~~~~~~~~~~~~~~~~~
+
+Layer 1 has N_CORES cores of N_NPC neurons. Core c has 64 axon rows. Row j
+holds a source index src (0 to 255) and one 6-bit signed weight per neuron of
+the core. For tick k the input of neuron i of core c is the sum of w[j][i] over
+every row j with src < N_SPK and S(k)[src] set.
+
+At the end of the tick each neuron with membrane v (16-bit signed, initially 0)
+and refractory count rc (initially 0) is updated with the core's leak shift k
+(0 to 15), threshold, reset value and refractory period:
+
+- t = v - (v >>> k) + I, computed without overflow
+- v' = t clamped to -32768 to 32767
+- if rc > 0: rc = rc - 1, v = reset value, no spike
+- else if v' >= threshold (signed): spike, v = reset value, rc = refractory period
+- else v = v'
+
+The layer-1 spike vector of tick k has N_CORES * N_NPC bits, neuron i of core c
+at bit c * N_NPC + i.
+
+Layer 2 has N_OUT output neurons with the same arithmetic and one parameter set.
+Output neuron n has a weight w2[n][c][i] from every layer-1 neuron, stored in
+row c of its own memory. Its input for tick k is the sum of w2[n][c][i] over the
+layer-1 neurons that spiked in tick k. The output of tick k is the N_OUT output
+spikes and four flags:
+
+==================  ===========================================================
+Flag                Set when
+==================  ===========================================================
+SPIKE_OVERFLOW      the encoder dropped a hit in tick k
+WEIGHT_UNCORR       a weight row read for tick k had an uncorrectable error
+CORE_INVALID        a core or output neuron was invalid while tick k was computed
+NEURAL_HELD         the neural path was held for tick k, or a neural unit was in local reset or settling
+==================  ===========================================================
+
+A row with an uncorrectable error contributes nothing to the sums. Its core
+(or output neuron) is invalid until the host rewrites that row. While the
+neural path is held, every membrane and refractory count is cleared, and the
+outputs are zero. A commit flush clears them too.
+
+The output of tick k is available to the decision by cycle 16k + 60.
+
+Weight rows
+~~~~~~~~~~~
+
+A weight row is 56 data bits, stored with 7 SEC-DED check bits:
+
+==============  ===================================================================
+Bits            Content
+==============  ===================================================================
+[7:0]           Source index (layer 1). Unused in layer 2, stored as written
+[8+6i+5:8+6i]   Weight of neuron i of the core (layer 1), or from neuron i of core c (layer 2, row c)
+==============  ===================================================================
+
+Layer-1 rows are 0 to 63. Layer-2 rows are 0 to N_CORES - 1. A single-bit error
+in a stored row is corrected as it is read, so the computation is unaffected,
+and the corrected row is written back in the next tick. A double-bit error
+makes the row uncorrectable.
+
+Decision
+~~~~~~~~
+
+When its window closes the event waits for its decision at t0 + L, where L is
+LATENCY (96 to 255). Its neural vector and neural flags are the OR of the
+outputs of every tick k with 16k + 15 >= t0 - 2 and 16k <= t0 + W - 1, that is
+the ticks that overlap cycles t0 - p to t0 + W - 1.
+
+The condition vector C has the summary in bits [15:0] and the neural vector in
+bits [31:16]. Engine e fires when it is enabled in the active mode, every bit of
+its REQUIRE mask is set in C, and no bit of its FORBID mask is set. Engine
+enables, prescalers, calorimeter thresholds, opener enables, deadtime and the
+neural path run bit are per mode.
+
+The decision takes exactly one of five classes, checked in this order:
+
+================  ============================================================
+Class             When
+================  ============================================================
+DEAD              cycle t0 + L is dead for the event (see deadtime)
+NO_ENGINE         no engine fires
+PRESCALED         engines fire, but none passes its prescaler
+POLICY_VETO       an engine passes, and a degradation flag whose POLICY bit is set is set
+ACCEPTED          otherwise
+================  ============================================================
+
+Each engine has a prescale count that starts at 0. In a decision that is not
+DEAD, every fired engine passes if its count is 0, and its count then becomes
+0 if it is at least N (the engine's PRESCALE value in the active mode) and
+count + 1 otherwise. So an engine accepts one in N + 1 of its fired events. A
+DEAD decision counts no engine and steps no prescaler.
+
+``trigger_accept_o`` is high during cycle t0 + L exactly when the event is
+ACCEPTED. The event's message is then queued.
+
+Deadtime
+~~~~~~~~
+
+A cycle n is dead when any of these holds, and live otherwise:
+
+- busy: busy_i was high during cycle n - 3 (two synchronizer flops and one register)
+- the accept deadtime runs: an accept at cycle a makes cycles a + 1 to a + D dead, D being DEADTIME of the active mode
+- the message queue has no free slot at n (see event output)
+- windows are inhibited by a commit
+- the conditioner, link group, coincidence unit or trigger unit is in local reset or settling
+- the event output unit is in local reset or settling
+
+An event is DEAD when cycle t0 + L is dead by busy, the accept deadtime or the
+message queue, or when the trigger or event output unit is in local reset or
+settling during cycle t0 + L - 1. Window inhibition alone does not make an event
+dead.
+
+LIVE, DEAD and ELAPSED all advance at the end of every cycle, so LIVE + DEAD =
+ELAPSED holds exactly at every cycle.
+
+Time tag
+~~~~~~~~
+
+The time tag is 48 bits: mission seconds [20:0] in bits [47:27] and the cycle
+count within the second in bits [26:0]. With N = TIME_NOMINAL, T =
+TIME_TOLERANCE, e(n) a rising edge of the synchronized ``pps_i`` (``pps_i`` low
+during n - 3 and high during n - 2) and c = cyc(n) + 1, the time tag moves from
+cycle n to n + 1 as follows.
+
+Locked (not flywheeling):
+
+- e(n) and c >= N - T: the second restarts, cyc = 0, sec = pending mission time if one is held, else sec + 1
+- e(n) otherwise: the pulse is early, ignored, and counted; cyc = c
+- no edge and c > N + T: the block starts to flywheel, cyc = c - N, sec = sec + 1
+- otherwise cyc = c
+
+Flywheeling:
+
+- cyc counts to N - 1 and wraps to 0, incrementing sec
+- the spacing of each edge from the previous edge seen while flywheeling is measured in cycles
+- an edge whose spacing lies in N - T to N + T re-acquires: cyc = 0, sec = pending mission time if held, else sec + 1 if c >= N >> 1 and sec otherwise; flywheeling stops and the phase step is counted
+- other edges only start a new spacing
+
+A ``mission_time_valid_i`` strobe during cycle n holds mission_time_i[20:0] as
+the pending mission time from n + 1 on. The pending value is used and cleared by
+the next second restart caused by a PPS edge. If a strobe and that restart fall
+in one cycle, the restart uses the older value and the new one stays pending.
+After reset the time tag is 0 and the block is locked. Events carry FLYWHEEL
+when the time tag flywheels during their window.
+
+Event output
+~~~~~~~~~~~~
+
+Every ACCEPTED event produces one message of eight 32-bit words. The message
+holds the values of its decision cycle t0 + L.
+
+====  ========  ===============================================================
+Word  Name      Content
+====  ========  ===============================================================
+0     HEADER    [31:24] 0xE5, [23:20] version 1, [15:8] word count 8, [1] RETRY, other bits zero
+1     EVENT     Event number: the number of events accepted before this one
+2     TIME_HI   [15:0] time tag [47:32], other bits zero
+3     TIME_LO   Time tag [31:0]
+4     ENGINES   [15:0] fired engines, [31:16] passed engines
+5     NEURAL    [15:0] neural vector, [31:16] condition summary
+6     CONFIG    [7:0] latency L, [9:8] active mode, other bits zero
+7     CRC       CRC-32 of words 0 to 6
+====  ========  ===============================================================
+
+The CRC is the common CRC-32 (reflected polynomial 0x04C11DB7, initial value
+0xFFFFFFFF, final XOR 0xFFFFFFFF, as in zlib) over the words' bytes in order,
+least significant byte of each word first. TLAST is set on word 7 only.
+Messages leave in decision order, with no fixed delay.
+
+The message queue has four slots. A message occupies its slot from cycle a + 1
+after its accept at cycle a, up to and including the cycle of its TLAST
+handshake. The queue has no free slot at cycle n when four are occupied.
+``m_axis_tvalid`` never falls, and TDATA and TLAST never change, before the
+handshake.
+
+Configuration
+~~~~~~~~~~~~~
+
+The configuration has a shadow set, written and read over APB, and an active
+set that the logic uses. The shadow set is SEC-DED protected and the active set
+is triplicated. Writing 1 to CTRL.COMMIT requests a host commit. The commit
+engine runs one sequence at a time:
+
+1. Check (host commits only). Every shadow word is read and range-checked. A word out of range, or an uncorrectable shadow word, refuses the host part: STATUS.COMMIT_REFUSED is set with the word index, and the active set keeps its values. The check does not inhibit windows.
+2. Inhibit. No window opens from here to the end of the settle time.
+3. Drain. The engine waits until no window is open and every event already opened has been decided.
+4. Copy. The shadow set is copied into the active set, or the built-in set in safe mode. A pending auto-mask update is applied.
+5. Flush. For one cycle f the delay lines, stretchers, window edge detectors, spike queue, membranes and refractory counts are cleared, and the periodic pulse restarts.
+6. Settle. Windows stay inhibited to cycle f + 128 inclusive. A window can open at f + 129.
+
+COMMIT_TIME holds ELAPSED[31:0] of cycle f. STATUS.COMMIT_BUSY is high from the
+request until the settle time ends. Events that opened before the inhibit are
+decided normally with the old set, so no event ever sees two configurations.
+
+A host commit copies the shadow set only. An auto-mask update from the health
+monitor runs the same sequence without the check and copy of the shadow set,
+and applies only the monitor's staged mask. A host commit request and a mask
+update request pending together share one sequence, and a request that arrives
+during a sequence waits for the next. A safe-mode request is served by the next
+sequence before any pending host commit.
+
+From the accepted write to CTRL.COMMIT until the copy ends, every APB access to
+the shadow set (0x1000 to 0x16FF) is held with PREADY low, and completes after
+the copy. So the commit applies exactly the shadow set as it was when the
+commit was requested.
+
+After reset the configuration unit fills the shadow set with the reset values
+(STATUS.INIT_BUSY, about 450 cycles), holding every APB access with PREADY low.
+The active set starts at the reset values.
+
+CFG_CRC holds the CRC-32 (as for messages) of the active set, taken as the 448
+shadow words in index order with reserved bits and unmapped words as zero. It
+is computed during each copy, and recomputed continuously from the active set;
+a mismatch is a configuration fault.
+
+Modes
+~~~~~
+
+The mode selects the per-mode parameters.
+
+============  =====  ==========================================================
+Mode          Value  Use
+============  =====  ==========================================================
+SCIENCE       0      Normal observing
+CALIBRATION   1      Periodic and pattern triggers
+HIGH_RATE     2      South Atlantic Anomaly, raised thresholds, neural path held
+BURST         3      Gamma-ray bursts, short deadtime
+============  =====  ==========================================================
+
+The neural path is held while the active mode's NEURAL_RUN bit is clear or
+CTRL.NN_HOLD is set. CTRL.NN_HOLD acts at once, and its effect reaches events
+through the NEURAL_HELD flag.
+
+Health monitor
+~~~~~~~~~~~~~~
+
+The monitor visits readout r at every cycle n with n mod 256 = r. The 256
+cycles between two visits of one readout form a sweep. The visit at cycle v
+folds in the readout's pulses of cycles v - 256 to v - 1 (a pulse is counted in
+the cycle of p). A window is HM_WINDOW sweeps. A sweep counter that starts at 0
+after reset ends a window at every sweep in which it reaches HM_WINDOW - 1 or
+more, and then restarts.
+
+At each visit, with cnt the window count after adding the new pulses:
+
+- if cnt >= HOT_ON the readout becomes hot
+- at the last visit of a window: hot clears if cnt < HOT_OFF; dead sets if cnt < DEAD_ON, else clears if cnt >= DEAD_OFF; the window count is kept as the last count and restarts at 0
+- the high time grows by 256 if the readout's level was high in every cycle since the last visit, and is 0 otherwise; stuck is set while the high time is at least HM_STUCK
+
+So a readout whose count reaches exactly HOT_ON is hot. The staged auto-mask
+bit of a readout is set when auto-mask is enabled, its override is AUTO, and it
+is hot, dead or stuck. Every change of a staged bit is logged in the mask log
+with the time tag of its visit. At the end of every sweep, a staged mask that
+differs from the active auto-mask requests a mask update. The active auto-mask
+changes only in a commit sequence.
+
+The effective mask of a readout is set when its override is FORCE_OFF, or its
+override is AUTO and its active auto-mask bit is set. A FORCE_ON readout is
+never masked.
+
+Watchdog and faults
+~~~~~~~~~~~~~~~~~~~
+
+Every watched unit beats at least once every 256 cycles from its own progress,
+whatever its inputs. When a unit has not beaten for WD_TIMEOUT of its own
+cycles, the watchdog holds it in local reset for 16 cycles and then lets it
+settle for 128 cycles, and logs a WATCHDOG fault. Its timer restarts when the
+settle ends.
+
+===  ===========  =============================================================
+ID   Unit         What a local reset clears
+===  ===========  =============================================================
+0    COND         Synchronizers, filters, merge; every tile reads unavailable until it settles
+1    LINK         All 16 receivers and their counters; every tower reads unknown until it settles
+2    HEALTH       Classification, pre-counters and the log; the active auto-mask is kept
+3    COINC        Delay lines and stretchers; an open window closes on time, and every tower and tile reads unknown until it settles
+4    SPIKE        Spike queue; ticks carry NEURAL_HELD until it settles
+5    L1           Membranes and layer-1 control; ticks carry NEURAL_HELD until it settles
+6    L2           Membranes and layer-2 control; ticks carry NEURAL_HELD until it settles
+7    TRIGGER      Engines, prescale use, busy and deadtime; the in-flight events and their decision timer are kept and decided DEAD
+8    CFG          The APB slave and the CRC sweep; the active set and the commit engine are kept. PREADY stays low
+9    EVT_OUT      The message sequencer; the message queue and the output register are kept, so a cut message is closed and sent again
+===  ===========  =============================================================
+
+A local reset never touches a counter, the time tag, or the active
+configuration.
+
+The fault log is a 32-entry FIFO of time tag, unit and cause. A fault that
+finds it full is dropped and counted. A push and a pop in one cycle both take
+effect. Faults raised in one cycle are logged one per cycle, in a free order,
+each with the time tag of the cycle it is written. ``fault_irq_o`` is high while
+IRQ_EN is set and the log holds an entry.
+
+=====  ==============  =======================================================
+Cause  Name            Raised by
+=====  ==============  =======================================================
+1      WATCHDOG        a heartbeat timeout (unit = the reset unit)
+2      CFG_ECC         an uncorrectable shadow word (unit CFG)
+3      CFG_CRC         an active set CRC mismatch (unit CFG)
+4      WEIGHT_ECC      an uncorrectable weight row (unit L1 or L2)
+5      SAFE_MODE       entry into safe mode (unit 15)
+=====  ==============  =======================================================
+
+The block enters safe mode on WD_LIMIT local resets within one WD_WINDOW period
+(a free-running timer of that many cycles, WD_LIMIT 0 disables this), on a
+CFG_ECC fault or on a CFG_CRC fault. Safe mode loads the built-in set, which is
+the reset value of every field except the ground overrides, which keep their
+active values. Only a host commit that passes its check leaves safe mode.
+
+Event output reset
+~~~~~~~~~~~~~~~~~~
+
+The message queue, the output register and a flag that a message is in
+progress are kept through a local reset of the event output unit. A word whose
+TVALID is high when the reset starts keeps TVALID high until its handshake. If
+a message was cut after k of its words were sent (0 < k < 8), the unit then sends
+one closing word with TLAST, equal to the CRC-32 of the k words sent XOR
+0xFFFFFFFF, and sends the whole message again with HEADER.RETRY set. The slot is
+freed only by the TLAST handshake of the complete message.
+
+Global reset
+~~~~~~~~~~~~
+
+While the internal reset is asserted, PREADY and TVALID are low,
+``trigger_accept_o`` and ``fault_irq_o`` are low, and every counter, the time
+tag, the logs and the configuration return to their reset values.
+
+Registers
+---------
+
+All registers are 32 bits at word-aligned byte addresses. Every access has at
+least one wait state, and accesses that touch memories or weights have more.
+An access to an unmapped address, a write to a read-only register, a write with
+PSTRB other than 0xF, or an access to a unit in local reset completes with
+PSLVERR and changes nothing. Reserved bits read as zero and ignore writes.
+Reading a write-only register returns zero. Reads return the value during the
+access cycle, before any update of that cycle.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+=======  ============  ====  ============================================================
+Offset   Name          Acc   Fields
+=======  ============  ====  ============================================================
+0x0000   ID            RO    0x544B5452
+0x0004   VERSION       RO    0x00010000
+0x0008   CTRL          RW    [0] COMMIT (write 1 to request, reads 0), [1] NN_HOLD (reset 0), [8] IRQ_EN (reset 0)
+0x000C   STATUS        RO    [0] COMMIT_BUSY, [1] COMMIT_REFUSED, [2] SAFE_MODE, [3] INIT_BUSY, [5:4] active mode, [6] FLYWHEEL, [7] neural path held, [8] shadow ECC error seen, [24:16] index of the refused word
+0x0010   COMMIT_TIME   RO    ELAPSED[31:0] at the flush cycle of the last sequence
+0x0014   CFG_CRC       RO    CRC-32 of the active set
+0x0018   COMMIT_COUNT  RO    [15:0] host commits applied, [31:16] mask updates applied
+0x001C   CFG_ECC       RO    [15:0] corrected shadow reads, [31:16] uncorrectable shadow reads
+0x0020   CNT_SNAP      WO    Any write captures ELAPSED, LIVE, DEAD and the time tag
+=======  ============  ====  ============================================================
+
+COMMIT_REFUSED is cleared by the next host commit that passes its check.
+
+Counters
+~~~~~~~~
+
+Counters are triplicated and wrap. Reads are live except the snapshot group.
+
+=======  ================  ====  ========================================================
+Offset   Name              Acc   Content
+=======  ================  ====  ========================================================
+0x0100   EVENT_NUMBER      RO    Accepted events
+0x0104   ELAPSED_LO        RO    Snapshot of ELAPSED [31:0]
+0x0108   ELAPSED_HI        RO    Snapshot of ELAPSED [47:32]
+0x010C   LIVE_LO           RO    Snapshot of LIVE [31:0]
+0x0110   LIVE_HI           RO    Snapshot of LIVE [47:32]
+0x0114   DEAD_LO           RO    Snapshot of DEAD [31:0]
+0x0118   DEAD_HI           RO    Snapshot of DEAD [47:32]
+0x011C   TIME_LO           RO    Snapshot of the time tag [31:0]
+0x0120   TIME_HI           RO    Snapshot of the time tag [47:32]
+0x0124   CLASS_ACCEPTED    RO    ACCEPTED decisions
+0x0128   CLASS_NO_ENGINE   RO    NO_ENGINE decisions
+0x012C   CLASS_PRESCALED   RO    PRESCALED decisions
+0x0130   CLASS_DEAD        RO    DEAD decisions
+0x0134   CLASS_POLICY      RO    POLICY_VETO decisions
+0x0138   SPIKE_OVERFLOW    RO    Dropped spike hits
+0x013C   PPS_STATUS        RO    [15:0] early pulses, [31:16] phase steps
+0x0140   TMR_MISMATCH      RO    Cycles in which a counter triplet disagreed
+0x0200   ENG_FIRED[e]      RO    0x0200 + 4e: decisions in which engine e fired
+0x0240   ENG_PASSED[e]     RO    0x0240 + 4e: decisions in which engine e passed
+0x0280   PRESC_COUNT[e]    RO    0x0280 + 4e: [15:0] prescale count of engine e
+=======  ================  ====  ========================================================
+
+Link status
+~~~~~~~~~~~
+
+Link T uses offsets 0x0400 + 16T.
+
+=======  ================  ====  ========================================================
+Offset   Name              Acc   Content
+=======  ================  ====  ========================================================
++0x0     LINK_STATE        RO    [0] locked, [1] tower known, [7:4] front-end flags of the last good frame
++0x4     LINK_CRC_SYNC     RO    [15:0] CRC errors, [31:16] sync errors
++0x8     LINK_SEQ          RO    [15:0] sequence errors
++0xC     LINK_LOCK_LOSS    RO    [15:0] lock losses
+=======  ================  ====  ========================================================
+
+Fault log and mask log
+~~~~~~~~~~~~~~~~~~~~~~
+
+=======  ================  ====  ========================================================
+Offset   Name              Acc   Content
+=======  ================  ====  ========================================================
+0x0500   FAULT_STATUS      RO    [5:0] entries held, [31:16] dropped faults
+0x0504   FAULT_HEAD        RO    Oldest entry: [3:0] unit, [11:8] cause, [31] valid
+0x0508   FAULT_TIME_LO     RO    Oldest entry time tag [31:0]
+0x050C   FAULT_TIME_HI     RO    Oldest entry time tag [47:32]
+0x0510   FAULT_POP         WO    Any write removes the oldest entry
+0x0514   WD_RESETS         RO    [15:0] local resets issued
+0x0600   MASKLOG_STATUS    RO    [5:0] entries held, [31:16] dropped entries
+0x0604   MASKLOG_HEAD      RO    Oldest entry: [7:0] readout, [8] new staged bit, [9] hot, [10] dead, [11] stuck, [31] valid
+0x0608   MASKLOG_TIME_LO   RO    Oldest entry time tag [31:0]
+0x060C   MASKLOG_TIME_HI   RO    Oldest entry time tag [47:32]
+0x0610   MASKLOG_POP       WO    Any write removes the oldest entry
+=======  ================  ====  ========================================================
+
+The mask log holds 32 entries and behaves as the fault log.
+
+Neural weights
+~~~~~~~~~~~~~~
+
+=======  ================  ====  ========================================================
+Offset   Name              Acc   Content
+=======  ================  ====  ========================================================
+0x0700   NN_WADDR          RW    [5:0] row, [9:6] core (layer 1) or output neuron (layer 2), [10] layer
+0x0704   NN_WDATA_LO       RW    Row data [31:0]
+0x0708   NN_WDATA_HI       RW    [23:0] row data [55:32]
+0x070C   NN_WCMD           WO    [0] write the row, [1] read the row
+0x0710   NN_RDATA_LO       RO    Last read row [31:0], corrected
+0x0714   NN_RDATA_HI       RO    [23:0] last read row [55:32]
+0x0718   NN_WSTATUS        RO    [0] last read was corrected, [1] last read was uncorrectable
+0x071C   NN_ECC_COUNT      RO    [15:0] corrected rows, [31:16] uncorrectable rows, both layers
+0x0720   NN_INVALID        RO    [15:0] invalid cores, [31:16] invalid output neurons
+=======  ================  ====  ========================================================
+
+A write command holds PREADY low until the row is written, at most about 40
+cycles. It completes with PSLVERR and writes nothing unless the neural path is
+held. It clears the row's uncorrectable mark. A read command holds PREADY low
+until the row has been read in its compute slot. A command with both bits set,
+a row outside the layer (64 rows in layer 1, N_CORES in layer 2), or a core or
+output neuron that does not exist completes with PSLVERR.
+
+Health status
+~~~~~~~~~~~~~
+
+HM_STATUS[r] at 0x0800 + 4r (RO): [23:0] count of the last completed window,
+[24] hot, [25] dead, [26] stuck, [27] active auto-mask, [28] effective mask.
+Reads wait for the monitor's memory.
+
+Configuration set
+~~~~~~~~~~~~~~~~~
+
+The shadow set spans 0x1000 to 0x16FF. Word index = (address - 0x1000) / 4.
+Addresses in this range that are not listed are unmapped. Ranges are checked at
+commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Fields
+     - Reset
+     - Range
+   * - 0x1000 MODE
+     - [1:0] mode
+     - 0
+     - any
+   * - 0x1004 LATENCY
+     - [7:0] L
+     - 192
+     - 96 to 255
+   * - 0x1008 WINDOWS
+     - [5:0] W, [13:8] ACD stretch, [21:16] tracker stretch, [29:24] cal stretch
+     - 8, 4, 8, 8
+     - 1 to 32 each
+   * - 0x100C MERGE
+     - [3:0] A/B window a, [8] OR mode
+     - 4, 0
+     - a 1 to 15
+   * - 0x1010 POLICY
+     - [6:0] veto bit per degradation flag
+     - 0x02
+     - any
+   * - 0x1014 CAL_PERIOD
+     - [23:0] periodic trigger period
+     - 0
+     - any
+   * - 0x1018 PATTERN_MASK
+     - [15:0] towers of the pattern trigger
+     - 0
+     - any
+   * - 0x101C TIME_NOMINAL
+     - [26:0] cycles per second
+     - 96000000
+     - 1024 or more
+   * - 0x1020 TIME_TOLERANCE
+     - [23:0] PPS tolerance in cycles
+     - 4800
+     - below nominal / 4
+   * - 0x1024 HM_WINDOW
+     - [15:0] rate window in sweeps
+     - 4096
+     - 16 or more
+   * - 0x1028 HM_HOT_ON
+     - [23:0]
+     - 1000
+     - any
+   * - 0x102C HM_HOT_OFF
+     - [23:0]
+     - 500
+     - at most HOT_ON
+   * - 0x1030 HM_DEAD_ON
+     - [23:0]
+     - 0
+     - any
+   * - 0x1034 HM_DEAD_OFF
+     - [23:0]
+     - 0
+     - at least DEAD_ON
+   * - 0x1038 HM_STUCK
+     - [23:0] high time in cycles
+     - 9600
+     - any
+   * - 0x103C HM_CTRL
+     - [0] auto-mask enable
+     - 1
+     - any
+   * - 0x1040 WD_CTRL
+     - [3:0] WD_LIMIT, [31:8] WD_WINDOW in cycles
+     - 4, 0x100000
+     - any
+   * - 0x1100+8m MODE_CFG0[m]
+     - [7:0] cal low threshold, [15:8] cal high threshold, [16] NEURAL_RUN, [29:24] opener enables
+     - see below
+     - any
+   * - 0x1104+8m MODE_CFG1[m]
+     - [15:0] engine enables, [31:16] DEADTIME
+     - see below
+     - any
+   * - 0x1180+32m+4j PRESCALE
+     - [15:0] engine 2j, [31:16] engine 2j+1, in mode m                      0
+     - a
+     - ny
+   * - 0x1200+8e ENG_REQUIRE[e]
+     - [31:0] REQUIRE mask over C
+     - see below
+     - any
+   * - 0x1204+8e ENG_FORBID[e]
+     - [31:0] FORBID mask over C
+     - see below
+     - any
+   * - 0x1280+8c CORE_CFG0[c]
+     - [15:0] threshold, [31:16] reset value, signed
+     - 64, 0
+     - any
+   * - 0x1284+8c CORE_CFG1[c]
+     - [3:0] leak shift, [11:8] refractory period
+     - 3, 2
+     - any
+   * - 0x1300 L2_CFG0
+     - as CORE_CFG0
+     - 32, 0
+     - any
+   * - 0x1304 L2_CFG1
+     - as CORE_CFG1
+     - 3, 2
+     - any
+   * - 0x1340+4T TOWER_CFG[T]
+     - [5:0] delay
+     - 0
+     - 0 to 48
+   * - 0x1380+4u WD_TIMEOUT[u]
+     - [15:0] timeout in cycles of unit u (u < 10)
+     - 4096
+     - 64 or more
+   * - 0x1400+8t TILE_RO[t]
+     - [3:0] width A, [9:4] holdoff A, [13:12] override A, [19:16] width B, [25:20] holdoff B, [29:28] override B
+     - 2, 8, 0, 2, 8, 0
+     - widths 1 to 15, override not 3
+   * - 0x1404+8t TILE_MAP[t]
+     - [5:0] delay, [31:16] veto map: towers this tile vetoes
+     - 0, bit (t mod 16)
+     - delay 0 to 48
+
+Overrides are 0 AUTO, 1 FORCE_ON and 2 FORCE_OFF. Opener enable bits are 0
+track, 1 cal low, 2 cal high, 3 tile, 4 periodic and 5 pattern.
+
+Per-mode reset values:
+
+===========  =========  ==========  ==========  =======  ========  ========
+Mode         Cal low    Cal high    NEURAL_RUN  Openers  Engines   Deadtime
+===========  =========  ==========  ==========  =======  ========  ========
+SCIENCE      16         128         1           0x07     0x0007    96
+CALIBRATION  16         128         0           0x31     0x0018    96
+HIGH_RATE    48         192         0           0x05     0x0003    192
+BURST        16         128         1           0x07     0x0007    48
+===========  =========  ==========  ==========  =======  ========  ========
+
+Engine reset values (all others zero):
+
+======  ================================  ===========================
+Engine  REQUIRE                           FORBID
+======  ================================  ===========================
+0       TRACK_CLEAR (0x00000004)          TRACK_VETOED (0x00000002)
+1       CAL_HIGH (0x00000010)             0
+2       neural 0 and TRACK (0x00010001)   TRACK_VETOED (0x00000002)
+3       PERIODIC (0x00000040)             0
+4       PATTERN (0x00000080)              0
+======  ================================  ===========================
+
+Requests that meet
+------------------
+
+==============================================  ============================================================
+Case                                            Outcome
+==============================================  ============================================================
+Shadow access during a host commit              Held with PREADY low until the copy ends, then completed
+CTRL.COMMIT written during a sequence           Pending; served by the next sequence. Two writes make one commit
+Host commit and mask update in one cycle        One sequence applies both
+Safe-mode request during a sequence             The sequence completes; the safe load is the next sequence
+Mask staged during a sequence                   Applied by the next sequence unless already staged at the copy
+Counter read in a cycle that updates it         Returns the value before the update
+Fault push and pop in one cycle                 Both take effect; a full log accepts the push
+Mask log push and pop in one cycle              As the fault log
+Host weight write and scrub of one row          The host write is kept, the write-back is dropped
+Host weight read of a row being corrected       Returns the corrected row with NN_WSTATUS[0] set
+NN_HOLD cleared during a weight write           The accepted write completes
+PPS restart and mission time strobe, one cycle  The restart uses the older pending value, the new one stays pending
+Two events deciding in cycles two apart         Both decided; prescale counts seen by the second include the first
+Access in the first cycle after a local reset   Served normally
+==============================================  ============================================================
