@@ -114,7 +114,8 @@ winX(n) a per-readout count and recent_X(n) = p_X(n) or winX(n) != 0:
 - hit(n) = recent_A(n) and recent_B(n) and (p_A(n) or p_B(n))
 - winX(n+1) = 0 if hit(n), else a - 1 if p_X(n), else max(winX(n) - 1, 0)
 
-In OR mode, hit(n) = p_A(n) or p_B(n). A masked readout drops out. With one
+In OR mode, hit(n) = p_A(n) or p_B(n). A masked readout drops out, and its
+A/B window count stays at zero, but its pulses still reach the health monitor. With one
 readout masked, hit(n) is the pulse of the other one in either mode. A tile
 with both readouts masked never hits and is unavailable. The tile hit is
 registered, h(n+1) = hit(n), and so is the unavailable flag.
@@ -146,12 +147,15 @@ frame is good when its sync byte is 0xBC and its CRC matches.
 
 The receiver hunts at all eight byte alignments in parallel. It locks when two
 consecutive good frames at one alignment carry consecutive sequence numbers. In
-lock it expects the next frame 8 cycles after the last one, and expects its
-sequence number to be one more than that of the previous frame slot. A frame in
-lock that has a bad sync byte, a bad CRC or an unexpected sequence number is
-discarded. Four consecutive discarded frames drop lock, and the receiver hunts
-again. A link on which clean frames resume relocks within 32 cycles of the
-start of the first clean frame.
+lock it expects the next frame 8 cycles after the last one, with the expected
+sequence number. A frame with a good sync byte and CRC sets the expected number
+to its own number plus one, and after any other frame the expected number
+advances by one. A frame in lock that has a bad sync byte, a bad CRC or an
+unexpected sequence number is discarded. Four consecutive discarded frames drop
+lock, and the hunt starts with the frame after the fourth discarded one. A link
+whose lock was lost relocks within 32 cycles of the start of the first clean
+frame that begins after the loss. A byte slip while locked is therefore
+recovered within 42 cycles of the first frame at the new alignment.
 
 The tower state of link T is what the rest of the block sees of the tower. It
 changes at cycle F + 10 for each frame slot F in lock:
@@ -165,8 +169,14 @@ the tower is unknown. The first good frame of a hunt does not update the state.
 
 The receiver counts CRC errors (good sync, bad CRC), sync errors (bad sync
 byte), sequence errors (good sync and CRC, unexpected sequence) and lock losses,
-only while in lock. These 16-bit counters wrap and are cleared by the link
-group's local reset.
+only while in lock. The counters change with the tower state at F + 10. These
+16-bit counters wrap and are cleared by the link group's local reset. The
+front-end flags in LINK_STATE are those of the last accepted frame.
+
+After a local reset of the link group, a frame counts only if its sync byte
+arrives after the reset ends. While the group settles the receivers hunt, lock
+and count, but every state update reads unknown, so a tower stays unknown until
+its first frame slot after the settle ends.
 
 Alignment and coincidence
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,27 @@
+# Input conditioner unit test
+
+BUILD ?= build
+VERILATOR ?= verilator
+
+TESTS += input_cond
+
+INPUT_COND_RTL := rtl/tk_input_cond.v rtl/tk_ro_filter.v rtl/tk_ab_merge.v rtl/tk_sync_2ff.v
+INPUT_COND_TB := dv/unit/input_cond/tb_input_cond.sv dv/checkers/tk_input_cond_chk.sv dv/checkers/tk_sync_2ff_chk.sv
+INPUT_COND_SEED ?= 1
+
+$(BUILD)/input_cond/input_cond/Vtb_input_cond: $(INPUT_COND_RTL) $(INPUT_COND_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building input_cond in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Irtl --top-module tb_input_cond -Mdir $(@D)/obj \
+		-o ../Vtb_input_cond -j 4 $(INPUT_COND_RTL) $(INPUT_COND_TB) > $(@D)/build.log 2>&1 \
+		|| (tail -n 30 $(@D)/build.log; echo "FAIL input_cond: build failed"; exit 1)
+
+# Run the test and judge it by its exit status and its last line
+.PHONY: test-input_cond
+test-input_cond: $(BUILD)/input_cond/input_cond/Vtb_input_cond
+	@cd $(BUILD)/input_cond/input_cond && ./Vtb_input_cond +seed=$(INPUT_COND_SEED) +verilator+quiet > run.log 2>&1; status=$$?; \
+		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
+		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
+		if [ "$$last" = "PASS input_cond" ] && [ $$status -eq 0 ]; then exit 0; fi; \
+		case "$$last" in "FAIL input_cond"*) ;; *) echo "FAIL input_cond: simulator ended without a verdict (exit $$status)";; esac; \
+		exit 1

@@ -1,0 +1,27 @@
+# Link receiver unit test
+
+BUILD ?= build
+VERILATOR ?= verilator
+
+TESTS += link_rx
+
+LINK_RX_RTL := rtl/tk_link_rx.v rtl/tk_crc8.v
+LINK_RX_TB := dv/unit/link_rx/tb_link_rx.sv dv/checkers/tk_link_rx_chk.sv
+LINK_RX_SEED ?= 1
+
+$(BUILD)/link_rx/link_rx/Vtb_link_rx: $(LINK_RX_RTL) $(LINK_RX_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building link_rx in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Irtl --top-module tb_link_rx -Mdir $(@D)/obj \
+		-o ../Vtb_link_rx -j 4 $(LINK_RX_RTL) $(LINK_RX_TB) > $(@D)/build.log 2>&1 \
+		|| (tail -n 30 $(@D)/build.log; echo "FAIL link_rx: build failed"; exit 1)
+
+# Run the test and judge it by its exit status and its last line
+.PHONY: test-link_rx
+test-link_rx: $(BUILD)/link_rx/link_rx/Vtb_link_rx
+	@cd $(BUILD)/link_rx/link_rx && ./Vtb_link_rx +seed=$(LINK_RX_SEED) +verilator+quiet > run.log 2>&1; status=$$?; \
+		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
+		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
+		if [ "$$last" = "PASS link_rx" ] && [ $$status -eq 0 ]; then exit 0; fi; \
+		case "$$last" in "FAIL link_rx"*) ;; *) echo "FAIL link_rx: simulator ended without a verdict (exit $$status)";; esac; \
+		exit 1

@@ -1,0 +1,263 @@
+// Front-end link receiver
+
+`include "tk_defs.vh"
+
+module tk_link_rx (
+    input                       clk,
+    input                       rst_n,
+    input                       local_rst_i,
+    input                       settle_i,
+    input  [               7:0] link_data_i,
+    output                      frame_stb_o,
+    output                      tower_known_o,
+    output [               7:0] tkr_x_o,
+    output [               7:0] tkr_y_o,
+    output [               7:0] cal_lo_o,
+    output [               7:0] cal_hi_o,
+    output [`TK_FE_FLAGS_W-1:0] fe_flags_o,
+    output                      locked_o,
+    output [`TK_LINK_CNT_W-1:0] crc_errors_o,
+    output [`TK_LINK_CNT_W-1:0] sync_errors_o,
+    output [`TK_LINK_CNT_W-1:0] seq_errors_o,
+    output [`TK_LINK_CNT_W-1:0] lock_losses_o,
+    output                      heartbeat_o
+);
+
+  localparam FRAME_W = 8 * `TK_FRAME_LEN;
+  localparam SLOT_W = 3;
+  localparam SLOT_LAST = `TK_FRAME_LEN - 1;
+  localparam SEQ_W = `TK_SEQ_W;
+  localparam FLAGS_W = `TK_FE_FLAGS_W;
+  localparam CNT_W = `TK_LINK_CNT_W;
+  localparam BAD_W = 2;
+  localparam BAD_LAST = `TK_LOCK_BAD - 1;
+  localparam CRC_BYTES = `TK_BYTE_CRC - `TK_BYTE_SEQ;
+
+  // Byte positions in the window, the sync byte being the oldest
+  localparam SYNC_MSB = FRAME_W - 1 - 8 * `TK_BYTE_SYNC;
+  localparam SEQ_MSB = FRAME_W - 1 - 8 * `TK_BYTE_SEQ;
+  localparam FLAGS_MSB = SEQ_MSB - SEQ_W;
+  localparam TKR_X_MSB = FRAME_W - 1 - 8 * `TK_BYTE_TKR_X;
+  localparam TKR_Y_MSB = FRAME_W - 1 - 8 * `TK_BYTE_TKR_Y;
+  localparam CAL_LO_MSB = FRAME_W - 1 - 8 * `TK_BYTE_CAL_LO;
+  localparam CAL_HI_MSB = FRAME_W - 1 - 8 * `TK_BYTE_CAL_HI;
+  localparam CRC_MSB = FRAME_W - 1 - 8 * `TK_BYTE_CRC;
+  localparam CRC_SPAN_LSB = CRC_MSB + 1;
+
+  wire clear = ~rst_n | local_rst_i;
+
+  // Byte-slot counter and heartbeat
+  reg [SLOT_W-1:0] slot_reg;
+  reg heartbeat_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      slot_reg <= {SLOT_W{1'b0}};
+      heartbeat_reg <= 1'b0;
+    end else begin
+      slot_reg <= slot_reg + 1'b1;
+      heartbeat_reg <= (slot_reg == SLOT_LAST[SLOT_W-1:0]);
+    end
+  end
+
+  // Eight-byte window over the link
+  reg [FRAME_W-1:0] window_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      window_reg <= {FRAME_W{1'b0}};
+    end else begin
+      window_reg <= {window_reg[FRAME_W-9:0], link_data_i};
+    end
+  end
+
+  // Check the frame that ends in the window
+  wire [7:0] crc_calc;
+
+  tk_crc8 #(
+      .N_BYTES(CRC_BYTES)
+  ) u_crc8 (
+      .data_i(window_reg[SEQ_MSB:CRC_SPAN_LSB]),
+      .crc_o (crc_calc)
+  );
+
+  wire window_sync_ok = (window_reg[SYNC_MSB-:8] == `TK_SYNC_BYTE);
+  wire window_crc_ok = (window_reg[CRC_MSB-:8] == crc_calc);
+
+  // Register the check result with the frame fields
+  reg eval_sync_ok_reg;
+  reg eval_crc_ok_reg;
+  reg [SEQ_W-1:0] eval_seq_reg;
+  reg [FLAGS_W-1:0] eval_flags_reg;
+  reg [7:0] eval_tkr_x_reg;
+  reg [7:0] eval_tkr_y_reg;
+  reg [7:0] eval_cal_lo_reg;
+  reg [7:0] eval_cal_hi_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      eval_sync_ok_reg <= 1'b0;
+      eval_crc_ok_reg <= 1'b0;
+      eval_seq_reg <= {SEQ_W{1'b0}};
+      eval_flags_reg <= {FLAGS_W{1'b0}};
+      eval_tkr_x_reg <= 8'h00;
+      eval_tkr_y_reg <= 8'h00;
+      eval_cal_lo_reg <= 8'h00;
+      eval_cal_hi_reg <= 8'h00;
+    end else begin
+      eval_sync_ok_reg <= window_sync_ok;
+      eval_crc_ok_reg <= window_crc_ok;
+      eval_seq_reg <= window_reg[SEQ_MSB-:SEQ_W];
+      eval_flags_reg <= window_reg[FLAGS_MSB-:FLAGS_W];
+      eval_tkr_x_reg <= window_reg[TKR_X_MSB-:8];
+      eval_tkr_y_reg <= window_reg[TKR_Y_MSB-:8];
+      eval_cal_lo_reg <= window_reg[CAL_LO_MSB-:8];
+      eval_cal_hi_reg <= window_reg[CAL_HI_MSB-:8];
+    end
+  end
+
+  wire eval_good = eval_sync_ok_reg & eval_crc_ok_reg;
+
+  // Lock state
+  reg [`TK_FRAME_LEN-1:0] hist_good_reg;
+  reg [`TK_FRAME_LEN*SEQ_W-1:0] hist_seq_reg;
+  wire prev_good = hist_good_reg[`TK_FRAME_LEN-1];
+  wire [SEQ_W-1:0] prev_seq = hist_seq_reg[`TK_FRAME_LEN*SEQ_W-1-:SEQ_W];
+
+  reg locked_reg;
+  reg [SLOT_W-1:0] lock_slot_reg;
+  reg [SEQ_W-1:0] expect_seq_reg;
+  reg [BAD_W-1:0] bad_reg;
+
+  wire [SEQ_W-1:0] prev_seq_next = prev_seq + 1'b1;
+  wire hunt_lock = ~locked_reg & eval_good & prev_good & (eval_seq_reg == prev_seq_next);
+  wire slot_due = locked_reg & (slot_reg == lock_slot_reg);
+  wire seq_ok = (eval_seq_reg == expect_seq_reg);
+  wire discard = ~eval_good | ~seq_ok;
+  wire lock_drop = slot_due & discard & (bad_reg == BAD_LAST[BAD_W-1:0]);
+  wire update = hunt_lock | slot_due;
+  wire accept = eval_good & (hunt_lock | seq_ok);
+
+  // A frame that passes its CRC carries a trusted sequence number, so it restarts the expected count
+  wire [SEQ_W-1:0] seq_base = eval_good ? eval_seq_reg : expect_seq_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      locked_reg <= 1'b0;
+      lock_slot_reg <= {SLOT_W{1'b0}};
+      expect_seq_reg <= {SEQ_W{1'b0}};
+      bad_reg <= {BAD_W{1'b0}};
+    end else if (hunt_lock) begin
+      locked_reg <= 1'b1;
+      lock_slot_reg <= slot_reg;
+      expect_seq_reg <= eval_seq_reg + 1'b1;
+      bad_reg <= {BAD_W{1'b0}};
+    end else if (slot_due) begin
+      expect_seq_reg <= seq_base + 1'b1;
+      if (lock_drop) begin
+        locked_reg <= 1'b0;
+        bad_reg <= {BAD_W{1'b0}};
+      end else if (discard) begin
+        bad_reg <= bad_reg + 1'b1;
+      end else begin
+        bad_reg <= {BAD_W{1'b0}};
+      end
+    end
+  end
+
+  // Keep every alignment's previous frame for the hunt, and start a new hunt after a loss of lock
+  always @(posedge clk) begin
+    if (clear | lock_drop) begin
+      hist_good_reg <= {`TK_FRAME_LEN{1'b0}};
+      hist_seq_reg  <= {`TK_FRAME_LEN * SEQ_W{1'b0}};
+    end else begin
+      hist_good_reg <= {hist_good_reg[`TK_FRAME_LEN-2:0], eval_good};
+      hist_seq_reg  <= {hist_seq_reg[(`TK_FRAME_LEN-1)*SEQ_W-1:0], eval_seq_reg};
+    end
+  end
+
+  // Error counters
+  reg [CNT_W-1:0] crc_errors_reg;
+  reg [CNT_W-1:0] sync_errors_reg;
+  reg [CNT_W-1:0] seq_errors_reg;
+  reg [CNT_W-1:0] lock_losses_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      crc_errors_reg  <= {CNT_W{1'b0}};
+      sync_errors_reg <= {CNT_W{1'b0}};
+      seq_errors_reg  <= {CNT_W{1'b0}};
+      lock_losses_reg <= {CNT_W{1'b0}};
+    end else if (slot_due) begin
+      if (~eval_sync_ok_reg) begin
+        sync_errors_reg <= sync_errors_reg + 1'b1;
+      end
+      if (eval_sync_ok_reg & ~eval_crc_ok_reg) begin
+        crc_errors_reg <= crc_errors_reg + 1'b1;
+      end
+      if (eval_good & ~seq_ok) begin
+        seq_errors_reg <= seq_errors_reg + 1'b1;
+      end
+      if (lock_drop) begin
+        lock_losses_reg <= lock_losses_reg + 1'b1;
+      end
+    end
+  end
+
+  // Tower state
+  reg frame_stb_reg;
+  reg tower_known_reg;
+  reg [7:0] tkr_x_reg;
+  reg [7:0] tkr_y_reg;
+  reg [7:0] cal_lo_reg;
+  reg [7:0] cal_hi_reg;
+  reg [FLAGS_W-1:0] fe_flags_reg;
+
+  wire frame_known = accept & ~eval_flags_reg[`TK_FE_FLAG_ERROR] & ~settle_i;
+  wire state_set = tower_known_reg | locked_reg | (|fe_flags_reg);
+
+  // Strobe the clearing by a local reset too, so that every change of the state is strobed
+  always @(posedge clk) begin
+    if (~rst_n) begin
+      frame_stb_reg <= 1'b0;
+    end else begin
+      frame_stb_reg <= local_rst_i ? state_set : update;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      tower_known_reg <= 1'b0;
+      tkr_x_reg <= 8'h00;
+      tkr_y_reg <= 8'h00;
+      cal_lo_reg <= 8'h00;
+      cal_hi_reg <= 8'h00;
+      fe_flags_reg <= {FLAGS_W{1'b0}};
+    end else if (update) begin
+      tower_known_reg <= frame_known;
+      tkr_x_reg <= frame_known ? eval_tkr_x_reg : 8'h00;
+      tkr_y_reg <= frame_known ? eval_tkr_y_reg : 8'h00;
+      cal_lo_reg <= frame_known ? eval_cal_lo_reg : 8'h00;
+      cal_hi_reg <= frame_known ? eval_cal_hi_reg : 8'h00;
+      if (accept) begin
+        fe_flags_reg <= eval_flags_reg;
+      end
+    end
+  end
+
+  // Outputs
+  assign frame_stb_o = frame_stb_reg;
+  assign tower_known_o = tower_known_reg;
+  assign tkr_x_o = tkr_x_reg;
+  assign tkr_y_o = tkr_y_reg;
+  assign cal_lo_o = cal_lo_reg;
+  assign cal_hi_o = cal_hi_reg;
+  assign fe_flags_o = fe_flags_reg;
+  assign locked_o = locked_reg;
+  assign crc_errors_o = crc_errors_reg;
+  assign sync_errors_o = sync_errors_reg;
+  assign seq_errors_o = seq_errors_reg;
+  assign lock_losses_o = lock_losses_reg;
+  assign heartbeat_o = heartbeat_reg;
+
+endmodule
