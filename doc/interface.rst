@@ -205,6 +205,15 @@ The condition stage is registered again, c(n+1) = f(stretched signals at n):
 So a tile that hits at h(n) is seen at the condition stage at n + d + 2, and a
 tower frame F at F + 12 + d.
 
+A flush, a local reset of the coincidence unit and the global reset clear the
+delay lines and stretchers. For d > 0, a cycle at or before the clear then
+reads as no hit, tile available and tower unknown with zero primitives. The
+condition stage is not cleared, and only the flush clears the edge detectors.
+Values changed by a commit apply from the cycle after its flush. While the
+coincidence unit is in local reset or settling, every tower and veto reads
+unknown: an open window gets UNKNOWN_TOWER and UNKNOWN_VETO and no TRACK_CLEAR,
+and no window opens.
+
 Trigger window
 ~~~~~~~~~~~~~~
 
@@ -218,7 +227,9 @@ the next window can open at t0 + W + 1 at the earliest. Edges inside a window,
 in its re-arm cycle or while inhibited open nothing and are not remembered.
 
 The periodic pulse is set at cycles f + k * P for k >= 1, where P is CAL_PERIOD
-(0 disables it) and f is the flush cycle of the last commit (0 after reset).
+(0 disables it) and f is the flush cycle of the last commit (0 after reset). With
+CAL_PERIOD = 1 the pulse is a constant level, whose only rise falls in the
+settle time, so it opens no window.
 The pattern match is set while every tower in PATTERN_MASK has a track
 (PATTERN_MASK != 0).
 

@@ -1,0 +1,43 @@
+// Tower delay checker
+
+`include "tk_defs.vh"
+
+module tk_tower_delay_chk #(
+    parameter DEPTH = 8
+) (
+    input                       clk,
+    input                       rst_n,
+    input                       clear_i,
+    input                       push,
+    input                       pop,
+    input                       full,
+    input                       empty,
+    input [$clog2(DEPTH+1)-1:0] level
+);
+
+  // Never lose a change of the tower state
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i) push |-> !full || pop);
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i) pop |-> !empty);
+  a_level :
+  assert property (@(posedge clk) disable iff (!rst_n) level <= DEPTH);
+
+  // See how deep the queue gets
+  c_half :
+  cover property (@(posedge clk) level >= DEPTH / 2);
+
+endmodule
+
+bind tk_tower_delay tk_tower_delay_chk #(
+    .DEPTH(DEPTH)
+) u_tower_delay_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .clear_i(clear_i),
+    .push   (push),
+    .pop    (pop),
+    .full   (full),
+    .empty  (empty),
+    .level  (level)
+);

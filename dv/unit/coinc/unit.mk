@@ -1,0 +1,40 @@
+# Coincidence unit tests
+
+BUILD ?= build
+VERILATOR ?= verilator
+
+TESTS += coinc_directed coinc_random
+
+COINC_DIR := dv/unit/coinc
+COINC_FIFO ?= rtl/tk_fifo.v
+COINC_RTL := rtl/tk_coinc.v rtl/tk_coinc_cond.v rtl/tk_trig_window.v rtl/tk_tile_delay.v \
+	rtl/tk_tower_delay.v rtl/tk_stretch.v $(COINC_FIFO)
+COINC_CHK := dv/checkers/tk_coinc_chk.sv dv/checkers/tk_tower_delay_chk.sv dv/checkers/tk_stretch_chk.sv
+COINC_TB := $(COINC_DIR)/tb_coinc.sv
+COINC_TB_INC := $(COINC_DIR)/tb_coinc_directed.svh $(COINC_DIR)/tb_coinc_random.svh
+COINC_SEED ?= 1
+
+# Build one simulator per test so that parallel runs never share a folder
+$(BUILD)/coinc/%/Vtb_coinc: $(COINC_RTL) $(COINC_CHK) $(COINC_TB) $(COINC_TB_INC)
+	@mkdir -p $(BUILD)/coinc/$*
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -I$(COINC_DIR) \
+		--top-module tb_coinc --build-jobs 2 -Mdir $(BUILD)/coinc/$*/obj -o ../Vtb_coinc \
+		$(COINC_RTL) $(COINC_CHK) $(COINC_TB) > $(BUILD)/coinc/$*/build.log 2>&1 || \
+		(tail -n 20 $(BUILD)/coinc/$*/build.log; echo "FAIL $*: build failed"; exit 1)
+
+# Run a test and judge it by its last line
+define coinc_run
+	@cd $(BUILD)/coinc/$(1) && ./Vtb_coinc +verilator+quiet +test=$(1) +seed=$(COINC_SEED) > run.log 2>&1; status=$$?; \
+		grep -v '^- ' run.log; last=$$(grep -v '^- ' run.log | tail -n 1); \
+		if [ "$$last" = "PASS $(1)" ] && [ $$status -eq 0 ]; then exit 0; fi; \
+		case "$$last" in "FAIL $(1)"*) ;; *) echo "FAIL $(1): simulator ended without a verdict (exit $$status)";; esac; \
+		exit 1
+endef
+
+.PHONY: test-coinc_directed test-coinc_random
+
+test-coinc_directed: $(BUILD)/coinc/coinc_directed/Vtb_coinc
+	$(call coinc_run,coinc_directed)
+
+test-coinc_random: $(BUILD)/coinc/coinc_random/Vtb_coinc
+	$(call coinc_run,coinc_random)

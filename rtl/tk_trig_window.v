@@ -1,0 +1,80 @@
+// Trigger window
+
+`include "tk_defs.vh"
+
+module tk_trig_window (
+    input                               clk,
+    input                               rst_n,
+    input                               open_rise_i,
+    input      [`TK_SUM_UNKNOWN_VETO:0] cond_i,
+    input                               flywheel_i,
+    input                               unknown_i,
+    input                               inhibit_i,
+    input      [    `TK_TIMEBASE_W-1:0] timebase_i,
+    input      [         `TK_WIN_W-1:0] cfg_window_i,
+    output reg                          evt_valid_o,
+    output reg [    `TK_TIMEBASE_W-1:0] evt_t0_o,
+    output reg [      `TK_FE_SUM_W-1:0] evt_summary_o,
+    output                              window_busy_o
+);
+
+  localparam CNT_W = `TK_WIN_W - 1;
+
+  // Clamp the window length to 1 to 32 cycles
+  wire [`TK_WIN_W-1:0] window_len = (cfg_window_i == {`TK_WIN_W{1'b0}}) ? {{(`TK_WIN_W - 1) {1'b0}}, 1'b1} :
+      (cfg_window_i > `TK_WIN_MAX) ? `TK_WIN_MAX : cfg_window_i;
+  wire [`TK_WIN_W-1:0] window_last = window_len - 1'b1;
+  wire window_single = (window_last == {`TK_WIN_W{1'b0}});
+
+  // Open on an enabled rise while idle and not inhibited
+  reg [CNT_W-1:0] left_reg;
+  wire in_window = (left_reg != {CNT_W{1'b0}});
+  wire open_now = open_rise_i & ~in_window & ~evt_valid_o & ~inhibit_i;
+  wire active = open_now | in_window;
+
+  // Count the rest of the window and mark the re-arm cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      left_reg <= {CNT_W{1'b0}};
+      evt_valid_o <= 1'b0;
+    end else begin
+      if (open_now) begin
+        left_reg <= window_last[CNT_W-1:0];
+      end else if (in_window) begin
+        left_reg <= left_reg - 1'b1;
+      end
+      evt_valid_o <= (open_now & window_single) |
+          (in_window & (left_reg == {{(CNT_W - 1) {1'b0}}, 1'b1}));
+    end
+  end
+
+  // Gather the summary of this cycle
+  reg [`TK_FE_SUM_W-1:0] cycle_summary;
+
+  always @* begin
+    cycle_summary = {`TK_FE_SUM_W{1'b0}};
+    cycle_summary[`TK_SUM_UNKNOWN_VETO:0] = cond_i;
+    cycle_summary[`TK_SUM_FLYWHEEL] = flywheel_i;
+    if (unknown_i) begin
+      cycle_summary[`TK_SUM_TRACK_CLEAR]   = 1'b0;
+      cycle_summary[`TK_SUM_UNKNOWN_TOWER] = 1'b1;
+      cycle_summary[`TK_SUM_UNKNOWN_VETO]  = 1'b1;
+    end
+  end
+
+  // Stamp t0 and accumulate over the window
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evt_t0_o <= {`TK_TIMEBASE_W{1'b0}};
+      evt_summary_o <= {`TK_FE_SUM_W{1'b0}};
+    end else if (open_now) begin
+      evt_t0_o <= timebase_i;
+      evt_summary_o <= cycle_summary;
+    end else if (active) begin
+      evt_summary_o <= evt_summary_o | cycle_summary;
+    end
+  end
+
+  assign window_busy_o = active | evt_valid_o;
+
+endmodule
