@@ -1,0 +1,245 @@
+# Synthesis of the shipped build
+#
+# Words: output folder, constraints, technology LEF, file list, expected macro
+# counts (NAME:COUNT,..), then the Liberty files with the macros last.
+
+if {[llength $argv] < 6} {
+    puts stderr "synth: expected OUT_DIR SDC TECH_LEF FILE_LIST MACRO_COUNTS LIB.."
+    exit 2
+}
+lassign $argv out_dir sdc_file tech_lef file_list macro_counts
+set libs [lrange $argv 5 end]
+set top tk_top
+file mkdir $out_dir
+set netlist $out_dir/$top.v
+file delete -force $netlist $out_dir/summary.rpt
+
+# Read the libraries and the technology
+foreach lib $libs {
+    puts "synth: reading [file tail $lib]"
+    read_liberty $lib
+}
+read_lef -tech $tech_lef
+
+# Read the file list
+set sources {}
+set includes {}
+set handle [open $file_list r]
+foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line]} {
+        continue
+    }
+    if {[string match "+incdir+*" $line]} {
+        lappend includes [string range $line 8 end]
+    } else {
+        lappend sources $line
+    }
+}
+close $handle
+puts "synth: [llength $sources] source files from $file_list"
+
+# Store values as written, and keep the triplicated copies apart
+set_design_rules -same_polarity -apart_behind_keeps
+set_thread_count 4
+
+set read_options [list -top $top]
+foreach dir $includes {
+    lappend read_options -include $dir
+}
+read_rtl {*}$read_options {*}$sources
+read_sdc $sdc_file
+
+# Build the netlist
+puts "synth: synthesizing $top"
+synthesize -removed $out_dir/removed.rpt
+write_netlist $netlist
+
+# Write the reports
+puts "synth: writing reports"
+report_results > $out_dir/results.rpt
+report_cell_usage -flat > $out_dir/cells.rpt
+report_design_area > $out_dir/area.rpt
+report_memories > $out_dir/memories.rpt
+report_worst_slack -max > $out_dir/wns.rpt
+report_tns -max > $out_dir/tns.rpt
+report_checks -path_count 40 > $out_dir/paths.rpt
+report_checks -format end -path_count 10000000 > $out_dir/endpoints.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+
+set failures {}
+proc fail {text} {
+    global failures
+    puts "synth: ERROR $text"
+    lappend failures $text
+}
+
+# Read one figure from a report
+proc figure {file key} {
+    set handle [open $file r]
+    set text [read $handle]
+    close $handle
+    if {[regexp -line "^$key (\\S+)" $text -> value]} {
+        return $value
+    }
+    fail "no '$key' line in [file tail $file]"
+    return "?"
+}
+
+set cells [figure $out_dir/results.rpt cells]
+set registers [figure $out_dir/results.rpt registers]
+set area [figure $out_dir/results.rpt area]
+set wns [figure $out_dir/results.rpt "worst slack"]
+set tns [figure $out_dir/results.rpt "total negative slack"]
+
+# Count macros and flip-flops in the netlist, and the copies of each triplicated bit
+puts "synth: counting macros and triplicated copies in [file tail $netlist]"
+array set macros {}
+array set copies {}
+set flops 0
+set handle [open $netlist r]
+while {[gets $handle line] >= 0} {
+    if {![regexp {^\s+(\S+)\s+\\?(\S+)\s+\($} $line -> cell name]} {
+        continue
+    }
+    if {[string match "RM_IHPSG13_*" $cell]} {
+        lappend macros($cell) $name
+    } elseif {[string match "sg13g2_df*" $cell] || [string match "sg13g2_sdf*" $cell]} {
+        incr flops
+        if {[regexp {^(.*)copy[012]_reg(\[[0-9]+\])?(\$.*)?$} $name -> prefix bit]} {
+            incr copies($prefix|$bit)
+        }
+    }
+}
+close $handle
+
+# Check the macro counts
+foreach item [split $macro_counts ,] {
+    lassign [split $item :] cell expected
+    set found [expr {[info exists macros($cell)] ? [llength $macros($cell)] : 0}]
+    if {$found != $expected} {
+        fail "$found instances of $cell, expected $expected"
+    }
+}
+
+# Check that every triplicated bit kept three flip-flops
+array set per_register {}
+set bad_bits 0
+foreach key [array names copies] {
+    lassign [split $key |] prefix bit
+    lappend per_register($prefix) $copies($key)
+    if {$copies($key) != 3} {
+        incr bad_bits
+        if {$bad_bits <= 10} {
+            fail "triplicated bit ${prefix}copy*_reg$bit has $copies($key) flip-flops"
+        }
+    }
+}
+if {$bad_bits > 10} {
+    fail "[expr {$bad_bits - 10}] more triplicated bits without three flip-flops"
+}
+if {[array size copies] == 0} {
+    fail "no triplicated register found in the netlist"
+}
+
+# Check why copy bits of the source have no flip-flop
+set joined 0
+set constant 0
+set handle [open $out_dir/removed.rpt r]
+while {[gets $handle line] >= 0} {
+    set fields [split $line "\t"]
+    if {[llength $fields] < 2 || ![string match "*copy?_reg*" [lindex $fields 0]]} {
+        continue
+    }
+    switch -- [lindex $fields 1] {
+        kept {}
+        spare {
+            incr joined
+            if {$joined <= 10} {
+                fail "copy bit [lindex $fields 0] was joined ([lindex $fields 2])"
+            }
+        }
+        default {
+            incr constant
+        }
+    }
+}
+close $handle
+
+# Sort the endpoints by the unit that holds them
+array set unit_worst {}
+array set unit_failing {}
+array set unit_count {}
+set endpoints 0
+set handle [open $out_dir/endpoints.rpt r]
+while {[gets $handle line] >= 0} {
+    if {![regexp {^Endpoint (\S+), slack (\S+)(, from (\S+))?} $line -> pin slack -> from]} {
+        continue
+    }
+    incr endpoints
+    set unit [lindex [split $pin ./] 0]
+    if {[regexp {^(\S+)\[} $unit -> port]} {
+        set unit $port
+    }
+    incr unit_count($unit)
+    if {$slack < 0} {
+        incr unit_failing($unit)
+    }
+    if {![info exists unit_worst($unit)]} {
+        set unit_worst($unit) [list $slack $pin $from]
+    }
+}
+close $handle
+if {$endpoints == 0} {
+    fail "no timed endpoint in endpoints.rpt"
+}
+
+# Write the worst path of every unit and count its logic levels
+set handle [open $out_dir/units.rpt w]
+set unit_lines {}
+foreach unit [lsort [array names unit_worst]] {
+    lassign $unit_worst($unit) slack pin from
+    set target [get_pins -hierarchical $pin]
+    if {[llength $target] == 0} {
+        set target [get_ports $pin]
+    }
+    report_checks -to $target > $out_dir/path.tmp
+    set path_handle [open $out_dir/path.tmp r]
+    set path [read $path_handle]
+    close $path_handle
+    set levels [expr {[regexp -all -line { -> } $path] - ($from eq "" ? 0 : 1)}]
+    set failing [expr {[info exists unit_failing($unit)] ? $unit_failing($unit) : 0}]
+    lappend unit_lines [format "%-16s %9s %6d %9d/%-7d %s <- %s" $unit $slack $levels $failing $unit_count($unit) $pin $from]
+    puts $handle "Unit $unit: worst slack $slack, $levels logic levels, $failing of $unit_count($unit) endpoints failing"
+    puts $handle $path
+}
+close $handle
+file delete $out_dir/path.tmp
+
+# Print the summary
+set handle [open $out_dir/summary.rpt w]
+foreach channel [list stdout $handle] {
+    puts $channel "synth summary of $top"
+    puts $channel [format "  %-28s %s" "cells" $cells]
+    puts $channel [format "  %-28s %s" "area (um2)" $area]
+    puts $channel [format "  %-28s %s (%d flip-flop cells in the netlist)" "registers" $registers $flops]
+    foreach cell [lsort [array names macros]] {
+        puts $channel [format "  %-28s %d" "macros $cell" [llength $macros($cell)]]
+    }
+    puts $channel [format "  %-28s %s ns" "worst setup slack" $wns]
+    puts $channel [format "  %-28s %s ns" "total negative slack" $tns]
+    puts $channel [format "  %-28s %d registers, %d bits, %d without three flip-flops" "triplicated" \
+        [array size per_register] [array size copies] $bad_bits]
+    puts $channel [format "  %-28s %d joined, %d constant or unread" "copy bits without a cell" $joined $constant]
+    puts $channel "  worst setup path by unit (unit, slack, levels, failing/endpoints, end <- start):"
+    foreach line $unit_lines {
+        puts $channel "    $line"
+    }
+}
+close $handle
+
+if {[llength $failures] > 0} {
+    puts "synth: FAIL with [llength $failures] errors"
+    exit 1
+}
+puts "synth: done, reports in $out_dir"
