@@ -397,6 +397,11 @@ DEAD decision counts no engine and steps no prescaler.
 ``trigger_accept_o`` is high during cycle t0 + L exactly when the event is
 ACCEPTED. The event's message is then queued.
 
+A tick whose layer-2 output did not arrive at cycle 16k + 60, or that lies
+before cycle 0, reads as zero spikes with NEURAL_HELD. An in-flight event whose
+stored entry has an uncorrectable error (two upsets in one entry) is decided
+DEAD four cycles after it reaches the head of the queue, not at t0 + L.
+
 Deadtime
 ~~~~~~~~
 
@@ -581,7 +586,7 @@ ID   Unit         What a local reset clears
 4    SPIKE        Spike queue; ticks carry NEURAL_HELD until it settles
 5    L1           Membranes and layer-1 control; ticks carry NEURAL_HELD until it settles
 6    L2           Membranes and layer-2 control; ticks carry NEURAL_HELD until it settles
-7    TRIGGER      Engines, prescale use, busy and deadtime; the in-flight events and their decision timer are kept and decided DEAD
+7    TRIGGER      Engines, prescale use, busy and the running accept deadtime; the in-flight events and their decision timer are kept and decided DEAD
 8    CFG          The APB slave and the CRC sweep; the active set and the commit engine are kept. PREADY stays low
 9    EVT_OUT      The message sequencer; the message queue and the output register are kept, so a cut message is closed and sent again
 ===  ===========  =============================================================
@@ -619,7 +624,9 @@ progress are kept through a local reset of the event output unit. A word whose
 TVALID is high when the reset starts keeps TVALID high until its handshake. If
 a message was cut after k of its words were sent (0 < k < 8), the unit then sends
 one closing word with TLAST, equal to the CRC-32 of the k words sent XOR
-0xFFFFFFFF, and sends the whole message again with HEADER.RETRY set. The slot is
+0xFFFFFFFF, and sends the whole message again with HEADER.RETRY set. A message
+of which no word was sent when the reset starts is not cut, and is sent without
+RETRY. The slot is
 freed only by the TLAST handshake of the complete message.
 
 Global reset
@@ -683,7 +690,7 @@ Offset   Name              Acc   Content
 0x0134   CLASS_POLICY      RO    POLICY_VETO decisions
 0x0138   SPIKE_OVERFLOW    RO    Dropped spike hits
 0x013C   PPS_STATUS        RO    [15:0] early pulses, [31:16] phase steps
-0x0140   TMR_MISMATCH      RO    Cycles in which a counter triplet disagreed
+0x0140   TMR_MISMATCH      RO    Cycles in which a counter triplet disagreed, counted one cycle later
 0x0200   ENG_FIRED[e]      RO    0x0200 + 4e: decisions in which engine e fired
 0x0240   ENG_PASSED[e]     RO    0x0240 + 4e: decisions in which engine e passed
 0x0280   PRESC_COUNT[e]    RO    0x0280 + 4e: [15:0] prescale count of engine e
@@ -804,7 +811,7 @@ commit.
    * - 0x1020 TIME_TOLERANCE
      - [23:0] PPS tolerance in cycles
      - 4800
-     - below nominal / 4
+     - below nominal / 4, and nominal + tolerance below 2^27
    * - 0x1024 HM_WINDOW
      - [15:0] rate window in sweeps
      - 4096

@@ -1,0 +1,56 @@
+// Tiaki-TRG counters checker
+
+`include "tk_defs.vh"
+
+module tk_counters_chk (
+    input clk,
+    input rst_n,
+    input [`TK_CYCLE_CNT_W-1:0] elapsed,
+    input [`TK_CYCLE_CNT_W-1:0] live,
+    input [`TK_CYCLE_CNT_W-1:0] dead,
+    input [`TK_TAG_W-1:0] time_tag_o,
+    input [`TK_TAG_CYC_W-1:0] cfg_time_nominal_i,
+    input [23:0] cfg_time_tolerance_i,
+    input flywheel_o,
+    input decide_stb_i,
+    input [`TK_CLASS_W-1:0] decide_class_i,
+    input [`TK_CYCLE_CNT_W-1:0] snap_elapsed_o,
+    input [`TK_CYCLE_CNT_W-1:0] snap_live_o,
+    input [`TK_CYCLE_CNT_W-1:0] snap_dead_o
+);
+
+  // Live plus dead equals elapsed in every cycle, and in every snapshot
+  a_live_dead_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) live + dead == elapsed);
+  a_snap_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_live_o + snap_dead_o == snap_elapsed_o);
+
+  // Decisions come at least two cycles apart with a valid class
+  a_decide_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_stb_i |=> !decide_stb_i);
+  a_class_range :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_stb_i |-> decide_class_i < `TK_N_CLASSES);
+
+  // A flywheeling second never runs past the nominal period
+  a_flywheel_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flywheel_o |-> {1'b0, time_tag_o[`TK_TAG_CYC_W-1:0]} < {1'b0, cfg_time_nominal_i});
+
+endmodule
+
+bind tk_counters tk_counters_chk u_tk_counters_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .elapsed             (elapsed),
+    .live                (live),
+    .dead                (dead),
+    .time_tag_o          (time_tag_o),
+    .cfg_time_nominal_i  (cfg_time_nominal_i),
+    .cfg_time_tolerance_i(cfg_time_tolerance_i),
+    .flywheel_o          (flywheel_o),
+    .decide_stb_i        (decide_stb_i),
+    .decide_class_i      (decide_class_i),
+    .snap_elapsed_o      (snap_elapsed_o),
+    .snap_live_o         (snap_live_o),
+    .snap_dead_o         (snap_dead_o)
+);

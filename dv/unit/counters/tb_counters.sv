@@ -1,0 +1,478 @@
+// Counters and time tag unit testbench
+
+`timescale 1ns / 1ps
+`include "tk_defs.vh"
+
+module tb_counters;
+
+  localparam N_ENG = 16;
+  localparam MAX_CYCLES = 300000;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  reg pps = 1'b0;
+  reg [31:0] mission_time = 32'h0;
+  reg mission_time_valid = 1'b0;
+  reg [26:0] cfg_nominal = 27'd1000;
+  reg [23:0] cfg_tolerance = 24'd20;
+  reg [N_ENG*16-1:0] cfg_prescale = '0;
+  reg cycle_dead = 1'b0;
+  reg decide_stb = 1'b0;
+  reg [2:0] decide_class = 3'd0;
+  reg [N_ENG-1:0] eng_fired = '0;
+  reg [N_ENG-1:0] eng_passed = '0;
+  reg [N_ENG-1:0] presc_step = '0;
+  reg [8:0] spike_drop = 9'd0;
+  reg snapshot = 1'b0;
+
+  wire [15:0] timebase;
+  wire [47:0] time_tag;
+  wire flywheel;
+  wire [31:0] event_number;
+  wire [N_ENG-1:0] presc_pass;
+  wire [47:0] snap_elapsed;
+  wire [47:0] snap_live;
+  wire [47:0] snap_dead;
+  wire [47:0] snap_time;
+  wire [5*32-1:0] class_counts;
+  wire [N_ENG*32-1:0] fired_counts;
+  wire [N_ENG*32-1:0] passed_counts;
+  wire [N_ENG*16-1:0] presc_counts;
+  wire [31:0] spike_overflow_count;
+  wire [15:0] pps_early_count;
+  wire [15:0] pps_step_count;
+  wire [31:0] tmr_mismatch_count;
+
+  always #5 clk = ~clk;
+
+  tk_counters #(
+      .N_ENG(N_ENG)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pps_i                 (pps),
+      .mission_time_i        (mission_time),
+      .mission_time_valid_i  (mission_time_valid),
+      .cfg_time_nominal_i    (cfg_nominal),
+      .cfg_time_tolerance_i  (cfg_tolerance),
+      .cfg_prescale_i        (cfg_prescale),
+      .cycle_dead_i          (cycle_dead),
+      .decide_stb_i          (decide_stb),
+      .decide_class_i        (decide_class),
+      .eng_fired_i           (eng_fired),
+      .eng_passed_i          (eng_passed),
+      .presc_step_i          (presc_step),
+      .spike_drop_i          (spike_drop),
+      .snapshot_i            (snapshot),
+      .timebase_o            (timebase),
+      .time_tag_o            (time_tag),
+      .flywheel_o            (flywheel),
+      .event_number_o        (event_number),
+      .presc_pass_o          (presc_pass),
+      .snap_elapsed_o        (snap_elapsed),
+      .snap_live_o           (snap_live),
+      .snap_dead_o           (snap_dead),
+      .snap_time_o           (snap_time),
+      .class_counts_o        (class_counts),
+      .eng_fired_counts_o    (fired_counts),
+      .eng_passed_counts_o   (passed_counts),
+      .presc_counts_o        (presc_counts),
+      .spike_overflow_count_o(spike_overflow_count),
+      .pps_early_count_o     (pps_early_count),
+      .pps_step_count_o      (pps_step_count),
+      .tmr_mismatch_count_o  (tmr_mismatch_count)
+  );
+
+  // Seeded generator
+  longint unsigned rng = 64'h1234_5678_9ABC_DEF1;
+  function automatic int unsigned rnd();
+    rng ^= rng << 13;
+    rng ^= rng >> 7;
+    rng ^= rng << 17;
+    return rng[31:0];
+  endfunction
+  function automatic int unsigned below(int unsigned n);
+    return rnd() % n;
+  endfunction
+  function automatic bit chance(int unsigned permille);
+    return below(1000) < permille;
+  endfunction
+
+  // Model state
+  int cycle;
+  int errors = 0;
+  string test_name;
+  longint unsigned m_elapsed, m_live, m_dead;
+  longint unsigned m_snap_elapsed, m_snap_live, m_snap_dead, m_snap_time;
+  int unsigned m_event, m_spike;
+  int unsigned m_class[5];
+  int unsigned m_fired[N_ENG];
+  int unsigned m_passed[N_ENG];
+  int unsigned m_presc[N_ENG];
+  int unsigned m_early, m_step, m_mismatch;
+  bit pps_h[MAX_CYCLES];
+  bit upset_h[MAX_CYCLES];
+  int last_decide = -10;
+  int upsets = 0;
+
+  // Time tag model
+  longint unsigned t_cyc, t_sec;
+  bit t_fly;
+  bit t_pend_valid;
+  int unsigned t_pend;
+  int t_last_edge;
+  int edges = 0;
+  int restarts = 0;
+  int reacquires = 0;
+  int reacq_kind[3];
+  bit mtime_on = 1'b1;
+  int max_fly = 0;
+  int fly_cycles = 0;
+
+  // PPS plan
+  int next_pps;
+  int pps_high_left = 0;
+  int pps_period;
+  int pps_mode;
+  int next_early = -1;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("[%0d] ERROR %s", cycle, msg);
+  endtask
+
+  task automatic check(input longint unsigned got, input longint unsigned exp, input string what);
+    if (got != exp) fail($sformatf("%s is %0d, expected %0d", what, got, exp));
+  endtask
+
+  // Advance the time tag model from cycle n to n + 1
+  task automatic time_model(input int n);
+    bit e;
+    longint unsigned c;
+    longint unsigned nominal;
+    longint unsigned tolerance;
+    bit restart;
+    nominal = cfg_nominal;
+    tolerance = cfg_tolerance;
+    e = n >= 3 && pps_h[n-2] && !pps_h[n-3];
+    c = t_cyc + 1;
+    restart = 1'b0;
+    if (e) edges++;
+    if (!t_fly) begin
+      if (e && c >= nominal - tolerance) begin
+        restart = 1'b1;
+        restarts++;
+        t_cyc = 0;
+        t_sec = t_pend_valid ? t_pend : t_sec + 1;
+      end else if (e) begin
+        m_early = (m_early + 1) & 16'hFFFF;
+        t_cyc   = c;
+      end else if (c > nominal + tolerance) begin
+        t_fly = 1'b1;
+        t_last_edge = -1;
+        t_cyc = c - nominal;
+        t_sec = t_sec + 1;
+      end else begin
+        t_cyc = c;
+      end
+    end else begin
+      longint unsigned spacing;
+      fly_cycles++;
+      spacing = n - t_last_edge;
+      if (e && t_last_edge >= 0 && spacing >= nominal - tolerance && spacing <= nominal + tolerance) begin
+        restart = 1'b1;
+        reacquires++;
+        m_step = (m_step + 1) & 16'hFFFF;
+        t_fly  = 1'b0;
+        if (t_pend_valid) begin
+          t_sec = t_pend;
+          reacq_kind[0]++;
+        end else if (c >= nominal / 2) begin
+          t_sec = t_sec + 1;
+          reacq_kind[1]++;
+        end else begin
+          reacq_kind[2]++;
+        end
+        t_cyc = 0;
+      end else begin
+        if (e) t_last_edge = n;
+        if (c >= nominal) begin
+          t_cyc = 0;
+          t_sec = t_sec + 1;
+        end else begin
+          t_cyc = c;
+        end
+      end
+    end
+    t_sec &= 64'h1F_FFFF;
+    if (mission_time_valid) begin
+      t_pend_valid = 1'b1;
+      t_pend = mission_time[20:0];
+    end else if (restart) begin
+      t_pend_valid = 1'b0;
+    end
+  endtask
+
+  // Flip one bit of one copy of a triplet
+  task automatic inject_upset();
+    int which;
+    int bitpos;
+    which = below(10);
+    upsets++;
+    case (which)
+      0: begin
+        bitpos = below(48);
+        dut.u_elapsed.u_count.copy0_reg[bitpos] = ~dut.u_elapsed.u_count.copy0_reg[bitpos];
+      end
+      1: begin
+        bitpos = below(48);
+        dut.u_live.u_count.copy1_reg[bitpos] = ~dut.u_live.u_count.copy1_reg[bitpos];
+      end
+      2: begin
+        bitpos = below(48);
+        dut.u_dead.u_count.copy2_reg[bitpos] = ~dut.u_dead.u_count.copy2_reg[bitpos];
+      end
+      3: begin
+        bitpos = below(32);
+        dut.u_event_number.u_count.copy0_reg[bitpos] = ~dut.u_event_number.u_count.copy0_reg[bitpos];
+      end
+      4: begin
+        bitpos = below(32);
+        dut.g_class[2].u_class.u_count.copy1_reg[bitpos] = ~dut.g_class[2].u_class.u_count.copy1_reg[bitpos];
+      end
+      5: begin
+        bitpos = below(16);
+        dut.g_engine[5].u_prescale.copy2_reg[bitpos] = ~dut.g_engine[5].u_prescale.copy2_reg[bitpos];
+      end
+      6: begin
+        bitpos = below(48);
+        dut.u_timetag.u_tag.copy0_reg[bitpos] = ~dut.u_timetag.u_tag.copy0_reg[bitpos];
+      end
+      7: begin
+        bitpos = below(53);
+        dut.u_timetag.u_control.copy1_reg[bitpos] = ~dut.u_timetag.u_control.copy1_reg[bitpos];
+      end
+      8: begin
+        bitpos = below(192);
+        dut.u_snapshot.copy2_reg[bitpos] = ~dut.u_snapshot.copy2_reg[bitpos];
+      end
+      default: begin
+        bitpos = below(32);
+        dut.u_tmr_mismatch.u_count.copy0_reg[bitpos] = ~dut.u_tmr_mismatch.u_count.copy0_reg[bitpos];
+      end
+    endcase
+  endtask
+
+  // Load every copy of the counters close to their wrap
+  task automatic preload_near_wrap();
+    longint unsigned e48;
+    e48 = 48'hFFFF_FFFF_F000 + m_elapsed;
+    dut.u_elapsed.u_count.copy0_reg = e48[47:0];
+    dut.u_elapsed.u_count.copy1_reg = e48[47:0];
+    dut.u_elapsed.u_count.copy2_reg = e48[47:0];
+    dut.u_live.u_count.copy0_reg = 48'hFFFF_FFFF_F000 + m_live;
+    dut.u_live.u_count.copy1_reg = 48'hFFFF_FFFF_F000 + m_live;
+    dut.u_live.u_count.copy2_reg = 48'hFFFF_FFFF_F000 + m_live;
+    dut.u_event_number.u_count.copy0_reg = 32'hFFFF_FFF0;
+    dut.u_event_number.u_count.copy1_reg = 32'hFFFF_FFF0;
+    dut.u_event_number.u_count.copy2_reg = 32'hFFFF_FFF0;
+    dut.u_spike_overflow.u_count.copy0_reg = 32'hFFFF_F000;
+    dut.u_spike_overflow.u_count.copy1_reg = 32'hFFFF_F000;
+    dut.u_spike_overflow.u_count.copy2_reg = 32'hFFFF_F000;
+    m_elapsed = e48 & 48'hFFFF_FFFF_FFFF;
+    m_live = (48'hFFFF_FFFF_F000 + m_live) & 48'hFFFF_FFFF_FFFF;
+    m_event = 32'hFFFF_FFF0;
+    m_spike = 32'hFFFF_F000;
+  endtask
+
+  // Drive PPS according to the plan of the current phase
+  task automatic drive_pps(input int n);
+    if (pps_high_left != 0) begin
+      pps_high_left--;
+      pps = pps_high_left != 0;
+    end else begin
+      pps = 1'b0;
+    end
+    if (n == next_pps) begin
+      case (pps_mode)
+        // Missing pulses
+        2: ;
+        default: begin
+          pps = 1'b1;
+          pps_high_left = 1 + below(20);
+        end
+      endcase
+      next_pps = n + pps_period;
+      // Early pulses between the regular ones
+      if (pps_mode == 1 && chance(500)) next_early = n + 100 + below(pps_period - 300);
+    end
+    if (n == next_early) begin
+      pps = 1'b1;
+      pps_high_left = 1 + below(5);
+    end
+  endtask
+
+  task automatic step();
+    int n;
+    @(posedge clk);
+    #1;
+    if (cycle == 0) rst_n = 1'b1;
+    n = cycle;
+    if (n >= MAX_CYCLES - 4) begin
+      $display("FAIL %s: cycle budget exceeded", test_name);
+      $fatal(1);
+    end
+
+    // Random inputs of this cycle
+    cycle_dead = chance(400);
+    decide_stb = 1'b0;
+    decide_class = 3'(below(8));
+    eng_fired = N_ENG'(rnd());
+    eng_passed = N_ENG'(rnd());
+    presc_step = N_ENG'(rnd());
+    if (n - last_decide >= 2 && chance(300)) begin
+      decide_stb = 1'b1;
+      decide_class = 3'(below(5));
+      eng_fired = decide_class == `TK_CLASS_DEAD ? '0 : N_ENG'(rnd() & rnd());
+      eng_passed = eng_fired & N_ENG'(rnd());
+      presc_step = eng_fired;
+      last_decide = n;
+    end
+    spike_drop = chance(100) ? 9'(below(300)) : 9'd0;
+    snapshot = chance(5);
+    mission_time_valid = mtime_on && chance(2);
+    mission_time = rnd();
+    if (chance(1)) begin
+      for (int e = 0; e < N_ENG; e++) cfg_prescale[e*16+:16] = 16'(below(6));
+    end
+    drive_pps(n);
+    pps_h[n] = pps;
+    if (test_name == "counters_upset" && n > 300 && chance(40)) begin
+      inject_upset();
+      upset_h[n] = 1'b1;
+    end
+    if (n == 200) preload_near_wrap();
+
+    #1;
+
+    // Compare every output with the model values of this cycle
+    check(timebase, m_elapsed & 16'hFFFF, "timebase");
+    check(dut.u_elapsed.count_o, m_elapsed, "elapsed");
+    check(dut.u_live.count_o, m_live, "live");
+    check(dut.u_dead.count_o, m_dead, "dead");
+    if (((dut.u_live.count_o + dut.u_dead.count_o) & 48'hFFFF_FFFF_FFFF) != dut.u_elapsed.count_o)
+      fail("live + dead differs from elapsed");
+    check(event_number, m_event, "event number");
+    for (int c = 0; c < 5; c++)
+      check(class_counts[c*32+:32], m_class[c], $sformatf("class %0d", c));
+    for (int e = 0; e < N_ENG; e++) begin
+      check(fired_counts[e*32+:32], m_fired[e], $sformatf("fired %0d", e));
+      check(passed_counts[e*32+:32], m_passed[e], $sformatf("passed %0d", e));
+      check(presc_counts[e*16+:16], m_presc[e], $sformatf("prescale %0d", e));
+      check(presc_pass[e], m_presc[e] == 0, $sformatf("prescale pass %0d", e));
+    end
+    check(spike_overflow_count, m_spike, "spike overflow");
+    check(snap_elapsed, m_snap_elapsed, "snapshot elapsed");
+    check(snap_live, m_snap_live, "snapshot live");
+    check(snap_dead, m_snap_dead, "snapshot dead");
+    check(snap_time, m_snap_time, "snapshot time");
+    check(time_tag, {t_sec[20:0], t_cyc[26:0]}, "time tag");
+    check(flywheel, t_fly, "flywheel");
+    check(pps_early_count, m_early, "early count");
+    check(pps_step_count, m_step, "phase steps");
+    check(tmr_mismatch_count, m_mismatch, "mismatch count");
+    if (t_fly) max_fly++;
+
+    // Model update at the end of the cycle
+    if (snapshot) begin
+      m_snap_elapsed = m_elapsed;
+      m_snap_live = m_live;
+      m_snap_dead = m_dead;
+      m_snap_time = {t_sec[20:0], t_cyc[26:0]};
+    end
+    m_elapsed = (m_elapsed + 1) & 48'hFFFF_FFFF_FFFF;
+    if (cycle_dead) m_dead = (m_dead + 1) & 48'hFFFF_FFFF_FFFF;
+    else m_live = (m_live + 1) & 48'hFFFF_FFFF_FFFF;
+    if (decide_stb) begin
+      if (decide_class == `TK_CLASS_ACCEPTED) m_event++;
+      m_class[decide_class]++;
+      for (int e = 0; e < N_ENG; e++) begin
+        if (eng_fired[e]) m_fired[e]++;
+        if (eng_passed[e]) m_passed[e]++;
+        if (presc_step[e]) m_presc[e] = m_presc[e] >= cfg_prescale[e*16+:16] ? 0 : m_presc[e] + 1;
+      end
+    end
+    m_spike += spike_drop;
+    if (n >= 1 && upset_h[n-1]) m_mismatch++;
+    time_model(n);
+    cycle++;
+  endtask
+
+  task automatic run_pps(input int mode, input int period, input int cycles, input int first);
+    pps_mode   = mode;
+    pps_period = period;
+    next_pps   = cycle + first;
+    $display("[%0d] pps mode %0d period %0d for %0d cycles, time tag sec %0d cyc %0d flywheel %0d",
+             cycle, mode, period, cycles, t_sec, t_cyc, t_fly);
+    repeat (cycles) step();
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "counters";
+    if ($value$plusargs("seed=%d", seed)) rng = 64'(seed) * 64'h2545_F491_4F6C_DD1D + 7;
+    cycle = 0;
+    repeat (5) @(posedge clk);
+
+    // Locked on a nominal PPS
+    run_pps(0, 1000, 5200, 300);
+    // Early pulses are ignored and counted
+    run_pps(1, 1000, 5200, 1000);
+    // Slow and fast clocks within tolerance
+    run_pps(0, 1015, 4200, 1015);
+    run_pps(0, 985, 4200, 985);
+    // Outage, then PPS back on a drifting clock at a new phase
+    run_pps(2, 1000, 3500, 1000);
+    run_pps(0, 1012, 4300, 437);
+    run_pps(2, 1000, 6000, 1000);
+    run_pps(0, 990, 4300, 811);
+    // Outage with single stray edges, then a clean return
+    run_pps(2, 1000, 2500, 1000);
+    run_pps(1, 1700, 3500, 100);
+    run_pps(0, 1000, 4500, 333);
+    // Returns without a pending mission time, at phases on both sides of the half second
+    mtime_on = 1'b0;
+    repeat (8) begin
+      run_pps(2, 1000, 2600, 1000);
+      run_pps(0, 990 + below(20), 3200, 1 + below(999));
+    end
+    mtime_on = 1'b1;
+    // Random mixture
+    repeat (10) run_pps(below(3), 960 + below(80), 1500 + below(4000), 1 + below(900));
+
+    $display(
+        "[%0d] edges %0d, restarts %0d, re-acquired %0d, early %0d, flywheel cycles %0d, upsets %0d",
+        cycle, edges, restarts, reacquires, m_early, fly_cycles, upsets);
+    $display("re-acquired with pending time %0d, past half second %0d, before half second %0d",
+             reacq_kind[0], reacq_kind[1], reacq_kind[2]);
+    if (reacq_kind[0] == 0 || reacq_kind[1] == 0 || reacq_kind[2] == 0)
+      fail("a re-acquire case was never reached");
+    if (m_early < 3) fail("too few early pulses");
+    if (test_name == "counters_upset" && upsets < 100) fail("too few upsets");
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d mismatches", test_name, errors);
+      $fatal(1);
+    end
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(64'(MAX_CYCLES) * 10 + 1000);
+    $display("FAIL %s: watchdog", test_name);
+    $fatal(1);
+  end
+
+endmodule

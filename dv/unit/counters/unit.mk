@@ -1,0 +1,22 @@
+# Counters and time tag unit tests
+
+BUILD ?= build
+VERILATOR ?= verilator
+
+COUNTERS_TESTS := counters counters_upset
+TESTS += $(COUNTERS_TESTS)
+
+COUNTERS_RTL := rtl/tk_counters.v rtl/tk_counters_count.v rtl/tk_timetag.v rtl/tk_tmr_reg.v rtl/tk_sync_2ff.v
+COUNTERS_TB := dv/unit/counters/tb_counters.sv dv/checkers/tk_counters_chk.sv
+
+$(BUILD)/counters/%/Vtb_counters: $(COUNTERS_RTL) $(COUNTERS_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building $* in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_counters --Mdir $(@D) \
+		-o Vtb_counters -j 2 -CFLAGS -O1 $(COUNTERS_RTL) $(COUNTERS_TB) > $(@D).build.log 2>&1 \
+		|| (tail -n 30 $(@D).build.log; echo "FAIL $*: build"; exit 1)
+
+$(addprefix test-,$(COUNTERS_TESTS)): test-%: $(BUILD)/counters/%/Vtb_counters
+	$(BUILD)/counters/$*/Vtb_counters +test=$* +seed=3
+
+.PHONY: $(addprefix test-,$(COUNTERS_TESTS))

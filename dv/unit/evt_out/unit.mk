@@ -1,0 +1,22 @@
+# Event output unit tests
+
+BUILD ?= build
+VERILATOR ?= verilator
+
+EVT_OUT_TESTS := evt_out evt_out_reset
+TESTS += $(EVT_OUT_TESTS)
+
+EVT_OUT_RTL := rtl/tk_evt_out.v rtl/tk_crc32.v rtl/tk_tmr_reg.v
+EVT_OUT_TB := dv/unit/evt_out/tb_evt_out.sv dv/checkers/tk_evt_out_chk.sv
+
+$(BUILD)/evt_out/%/Vtb_evt_out: $(EVT_OUT_RTL) $(EVT_OUT_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building $* in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_evt_out --Mdir $(@D) \
+		-o Vtb_evt_out -j 2 -CFLAGS -O1 $(EVT_OUT_RTL) $(EVT_OUT_TB) > $(@D).build.log 2>&1 \
+		|| (tail -n 30 $(@D).build.log; echo "FAIL $*: build"; exit 1)
+
+$(addprefix test-,$(EVT_OUT_TESTS)): test-%: $(BUILD)/evt_out/%/Vtb_evt_out
+	$(BUILD)/evt_out/$*/Vtb_evt_out +test=$* +seed=5
+
+.PHONY: $(addprefix test-,$(EVT_OUT_TESTS))

@@ -1,0 +1,513 @@
+// Trigger unit testbench
+
+`timescale 1ns / 1ps
+`include "tk_defs.vh"
+
+module tb_trigger;
+
+  localparam N_ENG = 16;
+  localparam N_OUT = 16;
+  localparam MAX_CYCLES = 400000;
+  localparam MAX_TICKS = MAX_CYCLES / 16 + 2;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  reg local_rst = 1'b0;
+  reg settle = 1'b0;
+  reg out_settle = 1'b0;
+  reg [15:0] timebase = 16'h0000;
+  reg busy = 1'b0;
+  reg commit_inhibit = 1'b0;
+  reg unit_inhibit = 1'b0;
+  reg msg_room = 1'b1;
+  reg evt_valid = 1'b0;
+  reg [15:0] evt_t0 = 16'h0000;
+  reg [10:0] evt_summary = 11'h000;
+  reg nn_valid = 1'b0;
+  reg [N_OUT-1:0] nn_spikes = '0;
+  reg [3:0] nn_flags = 4'h0;
+  reg [N_ENG-1:0] presc_pass = '1;
+  reg [7:0] cfg_latency = 8'd192;
+  reg [5:0] cfg_window = 6'd8;
+  reg [N_ENG-1:0] cfg_enable = '0;
+  reg [N_ENG*32-1:0] cfg_require = '0;
+  reg [N_ENG*32-1:0] cfg_forbid = '0;
+  reg [6:0] cfg_policy = 7'h02;
+  reg [15:0] cfg_deadtime = 16'd0;
+
+  wire trigger_accept;
+  wire decide_stb;
+  wire [2:0] decide_class;
+  wire [N_ENG-1:0] eng_fired;
+  wire [N_ENG-1:0] eng_passed;
+  wire [N_ENG-1:0] presc_step;
+  wire acc_stb;
+  wire [15:0] acc_summary;
+  wire [N_OUT-1:0] acc_neural;
+  wire cycle_dead;
+  wire in_flight;
+  wire heartbeat;
+
+  always #5 clk = ~clk;
+
+  tk_trigger #(
+      .N_ENG(N_ENG),
+      .N_OUT(N_OUT)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .local_rst_i      (local_rst),
+      .settle_i         (settle),
+      .out_settle_i     (out_settle),
+      .timebase_i       (timebase),
+      .busy_i           (busy),
+      .commit_inhibit_i (commit_inhibit),
+      .unit_inhibit_i   (unit_inhibit),
+      .msg_room_i       (msg_room),
+      .evt_valid_i      (evt_valid),
+      .evt_t0_i         (evt_t0),
+      .evt_summary_i    (evt_summary),
+      .nn_valid_i       (nn_valid),
+      .nn_spikes_i      (nn_spikes),
+      .nn_flags_i       (nn_flags),
+      .presc_pass_i     (presc_pass),
+      .cfg_latency_i    (cfg_latency),
+      .cfg_window_i     (cfg_window),
+      .cfg_eng_enable_i (cfg_enable),
+      .cfg_eng_require_i(cfg_require),
+      .cfg_eng_forbid_i (cfg_forbid),
+      .cfg_policy_i     (cfg_policy),
+      .cfg_deadtime_i   (cfg_deadtime),
+      .trigger_accept_o (trigger_accept),
+      .decide_stb_o     (decide_stb),
+      .decide_class_o   (decide_class),
+      .eng_fired_o      (eng_fired),
+      .eng_passed_o     (eng_passed),
+      .presc_step_o     (presc_step),
+      .acc_stb_o        (acc_stb),
+      .acc_summary_o    (acc_summary),
+      .acc_neural_o     (acc_neural),
+      .cycle_dead_o     (cycle_dead),
+      .in_flight_o      (in_flight),
+      .heartbeat_o      (heartbeat)
+  );
+
+  // Seeded generator
+  longint unsigned rng = 64'h9E37_79B9_7F4A_7C15;
+  function automatic int unsigned rnd();
+    rng ^= rng << 13;
+    rng ^= rng >> 7;
+    rng ^= rng << 17;
+    return rng[31:0];
+  endfunction
+  function automatic int unsigned below(int unsigned n);
+    return rnd() % n;
+  endfunction
+  function automatic bit chance(int unsigned permille);
+    return below(1000) < permille;
+  endfunction
+
+  // Stimulus and model histories, by absolute cycle
+  bit busy_h[MAX_CYCLES];
+  bit room_h[MAX_CYCLES];
+  bit lrst_h[MAX_CYCLES];
+  bit settle_h[MAX_CYCLES];
+  bit osettle_h[MAX_CYCLES];
+  bit tick_present[MAX_TICKS];
+  bit [N_OUT-1:0] tick_spikes[MAX_TICKS];
+  bit [3:0] tick_flags[MAX_TICKS];
+
+  // Events waiting for their decision, keyed by decision cycle
+  int ev_t0[int];
+  bit [10:0] ev_summary[int];
+  int close_at[int];
+
+  // Model state
+  int cycle;
+  int errors = 0;
+  int deadtime_model = 0;
+  int presc_count[N_ENG];
+  int class_seen[5];
+  int decisions = 0;
+  int two_apart = 0;
+  int last_decision = -10;
+  int in_flight_model = 0;
+  int max_in_flight = 0;
+  string test_name;
+
+  int presc_limit[N_ENG];
+  int lat_list[3] = '{96, 192, 255};
+  int last_flip[128];
+
+  // Stimulus settings of the current phase
+  int lat;
+  int win;
+  int open_permille;
+  bit storm;
+  int next_open;
+  int busy_left = 0;
+  int room_left = 0;
+  int lrst_left = 0;
+  int settle_left = 0;
+  int olrst_left = 0;
+  int osettle_left = 0;
+  int commit_left = 0;
+  int unit_left = 0;
+  bit upsets = 1'b0;
+  int upset_count = 0;
+  int corrected_heads = 0;
+  bit disturb = 1'b1;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("[%0d] ERROR %s", cycle, msg);
+  endtask
+
+  // Reference decision of one event
+  task automatic model_decide(input int t0, input bit [10:0] summary, input int d,
+                              output bit [2:0] cls, output bit [N_ENG-1:0] fired,
+                              output bit [N_ENG-1:0] passed, output bit [15:0] full_summary,
+                              output bit [N_OUT-1:0] neural);
+    bit [3:0] flags;
+    bit [31:0] cond;
+    bit dead;
+    bit degraded;
+    int k;
+    neural = '0;
+    flags  = 4'h0;
+    for (k = (t0 - 2 - 15) / 16 - 1; k <= (t0 + win - 1) / 16 + 1; k++) begin
+      if (k >= 0 && 16 * k + 15 >= t0 - 2 && 16 * k <= t0 + win - 1) begin
+        if (tick_present[k]) begin
+          neural |= tick_spikes[k];
+          flags |= tick_flags[k];
+        end else begin
+          flags[`TK_NNF_HELD] = 1'b1;
+        end
+      end
+    end
+    full_summary = {1'b0, flags, summary};
+    cond = {neural, full_summary};
+    for (int e = 0; e < N_ENG; e++) begin
+      fired[e] = cfg_enable[e] && ((cond & cfg_require[e*32+:32]) == cfg_require[e*32+:32]) &&
+          ((cond & cfg_forbid[e*32+:32]) == 0);
+      passed[e] = fired[e] && presc_count[e] == 0;
+    end
+    dead = busy_h[d-3] || deadtime_model != 0 || !room_h[d-1] || lrst_h[d-1] || settle_h[d-1] || osettle_h[d-1];
+    degraded = |(full_summary[14:8] & cfg_policy);
+    if (dead) cls = `TK_CLASS_DEAD;
+    else if (fired == 0) cls = `TK_CLASS_NO_ENGINE;
+    else if (passed == 0) cls = `TK_CLASS_PRESCALED;
+    else if (degraded) cls = `TK_CLASS_POLICY;
+    else cls = `TK_CLASS_ACCEPTED;
+  endtask
+
+  // Random engine set for a phase
+  task automatic random_engines();
+    int b;
+    cfg_enable = rnd();
+    for (int e = 0; e < N_ENG; e++) begin
+      bit [31:0] req;
+      bit [31:0] forb;
+      req = 0;
+      forb = 0;
+      // Draw from the summary bits that events set often, and from the neural bits
+      b = below(8);
+      req[b] = 1'b1;
+      if (chance(400)) req[16+below(16)] = 1'b1;
+      if (chance(300)) forb[below(11)] = 1'b1;
+      if (chance(150)) forb[16+below(16)] = 1'b1;
+      forb &= ~req;
+      cfg_require[e*32+:32] = req;
+      cfg_forbid[e*32+:32]  = forb;
+    end
+  endtask
+
+  // One phase of traffic, then a drain
+  task automatic run_phase(input int latency, input int window, input int cycles,
+                           input int permille, input bit storm_mode, input int deadtime,
+                           input int presc_max);
+    lat = latency;
+    win = window;
+    open_permille = permille;
+    storm = storm_mode;
+    cfg_latency = latency[7:0];
+    cfg_window = window[5:0];
+    cfg_deadtime = deadtime[15:0];
+    cfg_policy = rnd();
+    random_engines();
+    for (int e = 0; e < N_ENG; e++) begin
+      // The prescale values sit in the counters unit; only the model needs them
+      presc_limit[e] = below(presc_max + 1);
+    end
+    $display("[%0d] phase L=%0d W=%0d storm=%0d deadtime=%0d", cycle, latency, window, storm_mode,
+             deadtime);
+    next_open = cycle + 4;
+    repeat (cycles) step(1'b1);
+    repeat (latency + 40) step(1'b0);
+  endtask
+
+  // Advance one cycle: drive, check, update the model
+  task automatic step(input bit open_allowed);
+    bit [2:0] cls;
+    bit [N_ENG-1:0] fired;
+    bit [N_ENG-1:0] passed;
+    bit [15:0] full_summary;
+    bit [N_OUT-1:0] neural;
+    bit exp_dead;
+    bit exp_decide;
+    bit exp_accept;
+    int n;
+
+    @(posedge clk);
+    #1;
+    n = cycle;
+    if (n >= MAX_CYCLES - 8) begin
+      $display("FAIL %s: cycle budget exceeded", test_name);
+      $fatal(1);
+    end
+    timebase = n[15:0];
+
+    // Disturbances
+    if (disturb) begin
+      if (busy_left == 0 && chance(3)) busy_left = chance(100) ? 1000 + below(3000) : 1 + below(60);
+      if (room_left == 0 && chance(4)) room_left = 1 + below(30);
+      if (lrst_left == 0 && settle_left == 0 && chance(1) && chance(300)) begin
+        lrst_left   = 16;
+        settle_left = 16 + 128;
+      end
+      if (olrst_left == 0 && osettle_left == 0 && chance(1) && chance(300)) begin
+        olrst_left   = 16;
+        osettle_left = 16 + 128;
+      end
+      if (commit_left == 0 && chance(1)) commit_left = 1 + below(200);
+      if (unit_left == 0 && chance(1)) unit_left = 1 + below(150);
+    end
+    busy = busy_left != 0;
+    msg_room = room_left == 0;
+    local_rst = lrst_left != 0;
+    settle = settle_left != 0;
+    out_settle = osettle_left != 0;
+    commit_inhibit = commit_left != 0;
+    unit_inhibit = unit_left != 0 || settle;
+    busy_h[n] = busy;
+    room_h[n] = msg_room;
+    lrst_h[n] = local_rst;
+    settle_h[n] = settle;
+    osettle_h[n] = out_settle;
+    if (busy_left) busy_left--;
+    if (room_left) room_left--;
+    if (lrst_left) lrst_left--;
+    if (settle_left) settle_left--;
+    if (olrst_left) olrst_left--;
+    if (osettle_left) osettle_left--;
+    if (commit_left) commit_left--;
+    if (unit_left) unit_left--;
+
+    // Open windows, and close them W cycles later
+    if (open_allowed && n >= next_open && (storm || chance(open_permille))) begin
+      close_at[n+win] = n;
+      next_open = n + win + 1;
+    end
+    evt_valid = 1'b0;
+    if (close_at.exists(n)) begin
+      int t0;
+      bit [10:0] summary;
+      t0 = close_at[n];
+      close_at.delete(n);
+      summary = 11'(rnd() & rnd()) | 11'(1 << below(8));
+      if (!chance(100)) summary[10:8] = 3'b000;
+      evt_valid = 1'b1;
+      evt_t0 = t0[15:0];
+      evt_summary = summary;
+      if (ev_t0.exists(t0 + lat)) fail("two events share a decision cycle in the testbench");
+      ev_t0[t0+lat] = t0;
+      ev_summary[t0+lat] = summary;
+    end
+
+    // Neural tick outputs at 16k + 60
+    nn_valid = 1'b0;
+    if (n % 16 == 12 && n >= 60) begin
+      int k;
+      k = (n - 60) / 16;
+      tick_present[k] = !chance(30);
+      tick_spikes[k] = N_OUT'(rnd() & rnd() & rnd());
+      tick_flags[k] = 4'(chance(60) ? (1 << below(4)) : 0);
+      if (tick_present[k]) begin
+        nn_valid  = 1'b1;
+        nn_spikes = tick_spikes[k];
+        nn_flags  = tick_flags[k];
+      end else begin
+        nn_spikes = N_OUT'(rnd());
+        nn_flags  = 4'(rnd());
+      end
+    end
+
+    for (int e = 0; e < N_ENG; e++) presc_pass[e] = presc_count[e] == 0;
+
+    // Upsets from outside, one bit at a time
+    if (upsets && n % 97 == 0) inject_upset();
+
+    #1;
+
+    if (dut.head_valid && dut.head_single_err) corrected_heads++;
+
+    // Expected outputs of this cycle
+    exp_decide = ev_t0.exists(n);
+    exp_accept = 1'b0;
+    if (exp_decide) begin
+      model_decide(ev_t0[n], ev_summary[n], n, cls, fired, passed, full_summary, neural);
+      exp_accept = cls == `TK_CLASS_ACCEPTED;
+      class_seen[cls]++;
+      decisions++;
+      if (n - last_decision == 2) two_apart++;
+      last_decision = n;
+      if (!decide_stb) fail($sformatf("missing decision of t0=%0d", ev_t0[n]));
+      else begin
+        if (decide_class !== cls)
+          fail($sformatf("t0=%0d class %0d, expected %0d", ev_t0[n], decide_class, cls));
+        if (cls != `TK_CLASS_DEAD) begin
+          if (eng_fired !== fired)
+            fail($sformatf("t0=%0d fired %h, expected %h", ev_t0[n], eng_fired, fired));
+          if (eng_passed !== passed)
+            fail($sformatf("t0=%0d passed %h, expected %h", ev_t0[n], eng_passed, passed));
+          if (presc_step !== fired)
+            fail($sformatf("t0=%0d step %h, expected %h", ev_t0[n], presc_step, fired));
+        end else if (eng_fired !== 0 || eng_passed !== 0 || presc_step !== 0) begin
+          fail($sformatf("t0=%0d dead decision with engine bits", ev_t0[n]));
+        end
+        if (exp_accept) begin
+          if (acc_summary !== full_summary)
+            fail($sformatf("t0=%0d summary %h, expected %h", ev_t0[n], acc_summary, full_summary));
+          if (acc_neural !== neural)
+            fail($sformatf("t0=%0d neural %h, expected %h", ev_t0[n], acc_neural, neural));
+        end
+      end
+    end else if (decide_stb) begin
+      fail("decision without an event due");
+    end
+    if (trigger_accept !== exp_accept)
+      fail($sformatf("accept %0d, expected %0d", trigger_accept, exp_accept));
+    if (acc_stb !== exp_accept) fail("acc_stb differs from accept");
+
+    exp_dead = (n >= 3 && busy_h[n-3]) || deadtime_model != 0 || (n >= 1 && !room_h[n-1]) || commit_inhibit ||
+        unit_inhibit || local_rst || settle || out_settle;
+    if (n >= 4 && cycle_dead !== exp_dead)
+      fail($sformatf("cycle_dead %0d, expected %0d", cycle_dead, exp_dead));
+
+    in_flight_model = 0;
+    foreach (ev_t0[d]) if (ev_t0[d] + win + 1 <= n && d >= n) in_flight_model++;
+    if (in_flight_model > max_in_flight) max_in_flight = in_flight_model;
+    if (in_flight !== (in_flight_model != 0))
+      fail($sformatf("in_flight %0d, expected %0d events", in_flight, in_flight_model));
+
+    // Model state for the next cycle
+    if (exp_decide) begin
+      ev_t0.delete(n);
+      ev_summary.delete(n);
+      if (cls != `TK_CLASS_DEAD) begin
+        for (int e = 0; e < N_ENG; e++) begin
+          if (fired[e]) presc_count[e] = presc_count[e] >= presc_limit[e] ? 0 : presc_count[e] + 1;
+        end
+      end
+    end
+    if (local_rst) deadtime_model = 0;
+    else if (exp_accept) deadtime_model = cfg_deadtime;
+    else if (deadtime_model != 0) deadtime_model--;
+    cycle++;
+  endtask
+
+  // Flip one bit of a stored in-flight entry, the head register or a pointer copy
+  task automatic inject_upset();
+    int which;
+    int bitpos;
+    which = below(4);
+    upset_count++;
+    case (which)
+      0: begin
+        int index;
+        // Keep to one upset per stored entry over its lifetime, as single upsets are the target
+        index = below(128);
+        while (last_flip[index] != 0 && cycle - last_flip[index] < 600) index = (index + 1) % 128;
+        last_flip[index] = cycle;
+        bitpos = below(26);
+        `TB_FLIGHT_MEM[index][bitpos] = ~`TB_FLIGHT_MEM[index][bitpos];
+      end
+      1: begin
+        bitpos = below(26);
+        dut.head_code_reg[bitpos] = ~dut.head_code_reg[bitpos];
+      end
+      2: begin
+        bitpos = below(7);
+        `TB_FLIGHT_RD_COPY[bitpos] = ~`TB_FLIGHT_RD_COPY[bitpos];
+      end
+      default: begin
+        bitpos = below(8);
+        `TB_FLIGHT_LEVEL_COPY[bitpos] = ~`TB_FLIGHT_LEVEL_COPY[bitpos];
+      end
+    endcase
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "trigger";
+    if ($value$plusargs("seed=%d", seed)) rng = 64'(seed) * 64'h2545_F491_4F6C_DD1D + 1;
+    for (int e = 0; e < N_ENG; e++) presc_count[e] = 0;
+    cycle = -6;
+    repeat (6) @(posedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+
+    if (test_name == "trigger_latency") begin
+      // Every latency corner with the narrowest and widest windows
+      foreach (lat_list[i]) begin
+        run_phase(lat_list[i], 1, 3000, 60, 1'b0, below(30), 3);
+        run_phase(lat_list[i], 32, 3000, 60, 1'b0, below(30), 3);
+        run_phase(lat_list[i], 1 + below(32), 3000, 80, 1'b0, 0, 2);
+      end
+      // Back-to-back events at the minimum spacing, up to 128 in flight
+      disturb = 1'b0;
+      run_phase(255, 1, 1500, 0, 1'b1, 0, 3);
+      run_phase(96, 1, 1500, 0, 1'b1, 0, 2);
+      disturb = 1'b1;
+      run_phase(255, 1, 4000, 0, 1'b1, 3, 3);
+      run_phase(192, 4, 4000, 0, 1'b1, 0, 1);
+    end else if (test_name == "trigger_upset") begin
+      upsets  = 1'b1;
+      disturb = 1'b0;
+      run_phase(255, 1, 6000, 0, 1'b1, 0, 3);
+      disturb = 1'b1;
+      run_phase(192, 8, 6000, 0, 1'b1, 5, 2);
+      run_phase(96, 32, 6000, 200, 1'b0, 10, 2);
+    end else begin
+      // Long random run across the time base wrap
+      repeat (12)
+      run_phase(96 + below(160), 1 + below(32), 8000, 20 + below(300), chance(200), below(80),
+                below(5));
+    end
+
+    $display(
+        "[%0d] decisions %0d (accepted %0d, no engine %0d, prescaled %0d, dead %0d, policy %0d), two apart %0d, max in flight %0d, upsets %0d, corrected heads %0d",
+        cycle, decisions, class_seen[0], class_seen[1], class_seen[2], class_seen[3],
+        class_seen[4], two_apart, max_in_flight, upset_count, corrected_heads);
+    if (upsets && corrected_heads < 10) fail("upsets never reached a head entry");
+    for (int c = 0; c < 5; c++) if (class_seen[c] == 0) fail($sformatf("class %0d never seen", c));
+    if (two_apart == 0) fail("no decisions two cycles apart");
+    if (test_name != "trigger_random" && max_in_flight < 120)
+      fail($sformatf("storm reached only %0d in flight", max_in_flight));
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d mismatches", test_name, errors);
+      $fatal(1);
+    end
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(64'(MAX_CYCLES) * 10 + 1000);
+    $display("FAIL %s: watchdog", test_name);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+# Trigger unit tests
+
+BUILD ?= build
+VERILATOR ?= verilator
+
+TRIGGER_TESTS := trigger_latency trigger_upset trigger_random
+TESTS += $(TRIGGER_TESTS)
+
+TRIGGER_RTL := rtl/tk_trigger.v rtl/tk_trigger_neural.v rtl/tk_trigger_deadtime.v rtl/tk_trigger_engines.v \
+	rtl/tk_fifo.v rtl/tk_tmr_reg.v rtl/tk_sync_2ff.v rtl/tk_secded_enc.v rtl/tk_secded_dec.v
+TRIGGER_TB := dv/unit/trigger/tb_trigger.sv dv/checkers/tk_trigger_chk.sv
+TRIGGER_RTL_EXTRA ?=
+TRIGGER_FIFO_PATHS ?= +define+TB_FLIGHT_MEM=dut.u_flight.mem \
+	+define+TB_FLIGHT_RD_COPY=dut.u_flight.g_tmr.u_rd_ptr.copy0_reg \
+	+define+TB_FLIGHT_LEVEL_COPY=dut.u_flight.g_tmr.u_level.copy0_reg
+
+$(BUILD)/trigger/%/Vtb_trigger: $(TRIGGER_RTL) $(TRIGGER_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building $* in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl $(TRIGGER_RTL_EXTRA) $(TRIGGER_FIFO_PATHS) \
+		--top-module tb_trigger --Mdir $(@D) -o Vtb_trigger -j 2 -CFLAGS -O1 $(TRIGGER_RTL) $(TRIGGER_TB) > $(@D).build.log 2>&1 \
+		|| (mkdir -p $(@D); tail -n 30 $(@D).build.log; echo "FAIL $*: build"; exit 1)
+
+$(addprefix test-,$(TRIGGER_TESTS)): test-%: $(BUILD)/trigger/%/Vtb_trigger
+	$(BUILD)/trigger/$*/Vtb_trigger +test=$* +seed=1
+
+.PHONY: $(addprefix test-,$(TRIGGER_TESTS))

@@ -1,0 +1,281 @@
+// Tiaki-TRG event output
+
+`include "tk_defs.vh"
+
+module tk_evt_out #(
+    parameter N_ENG = `TK_N_ENG,
+    parameter N_OUT = `TK_N_OUT
+) (
+    input clk,
+    input rst_n,
+    input local_rst_i,
+
+    input acc_stb_i,
+    input [`TK_CNT_W-1:0] event_number_i,
+    input [`TK_TAG_W-1:0] time_tag_i,
+    input [N_ENG-1:0] fired_i,
+    input [N_ENG-1:0] passed_i,
+    input [N_OUT-1:0] neural_i,
+    input [`TK_SUM_W-1:0] summary_i,
+    input [`TK_MODE_W-1:0] mode_i,
+    input [`TK_LAT_W-1:0] latency_i,
+
+    output msg_room_o,
+
+    output m_axis_tvalid,
+    input m_axis_tready,
+    output [31:0] m_axis_tdata,
+    output m_axis_tlast,
+
+    output heartbeat_o
+);
+
+  localparam SLOTS = `TK_MSG_SLOTS;
+  localparam PTR_W = 2;
+  localparam OCC_W = 3;
+  localparam WORD_IDX_W = 3;
+  localparam HALF_W = 16;
+  localparam HB_W = 5;
+  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
+
+  // Lay out one message record, words 1 to 6
+  localparam REC_EVENT = 0;
+  localparam REC_TIME = REC_EVENT + `TK_CNT_W;
+  localparam REC_FIRED = REC_TIME + `TK_TAG_W;
+  localparam REC_PASSED = REC_FIRED + HALF_W;
+  localparam REC_NEURAL = REC_PASSED + HALF_W;
+  localparam REC_SUMMARY = REC_NEURAL + HALF_W;
+  localparam REC_LATENCY = REC_SUMMARY + `TK_SUM_W;
+  localparam REC_MODE = REC_LATENCY + `TK_LAT_W;
+  localparam REC_W = REC_MODE + `TK_MODE_W;
+
+  wire [HALF_W-1:0] fired_field;
+  wire [HALF_W-1:0] passed_field;
+  wire [HALF_W-1:0] neural_field;
+
+  // Widen the engine and neural bits to their 16-bit fields
+  generate
+    if (N_ENG < HALF_W) begin : g_engine_pad
+      assign fired_field  = {{(HALF_W - N_ENG) {1'b0}}, fired_i};
+      assign passed_field = {{(HALF_W - N_ENG) {1'b0}}, passed_i};
+    end else begin : g_engine_full
+      assign fired_field  = fired_i;
+      assign passed_field = passed_i;
+    end
+    if (N_OUT < HALF_W) begin : g_neural_pad
+      assign neural_field = {{(HALF_W - N_OUT) {1'b0}}, neural_i};
+    end else begin : g_neural_full
+      assign neural_field = neural_i;
+    end
+  endgenerate
+
+  // Track queue pointers and occupancy
+  wire [PTR_W-1:0] wr_ptr;
+  wire [PTR_W-1:0] rd_ptr;
+  wire [OCC_W-1:0] occupancy;
+  wire message_done;
+  wire enqueue;
+  wire queue_mismatch;
+
+  assign enqueue = acc_stb_i && ((occupancy != SLOTS[OCC_W-1:0]) || message_done);
+
+  tk_tmr_reg #(
+      .WIDTH(2 * PTR_W + OCC_W)
+  ) u_queue_ptrs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_i(1'b1),
+      .d_i({
+        wr_ptr + {{(PTR_W - 1) {1'b0}}, enqueue},
+        rd_ptr + {{(PTR_W - 1) {1'b0}}, message_done},
+        occupancy + {{(OCC_W - 1) {1'b0}}, enqueue} - {{(OCC_W - 1) {1'b0}}, message_done}
+      }),
+      .q_o({wr_ptr, rd_ptr, occupancy}),
+      .mismatch_o(queue_mismatch)
+  );
+
+  // The slot frees in the cycle of the TLAST handshake, so room looks at this cycle's handshake
+  wire [OCC_W-1:0] occupancy_next;
+
+  assign occupancy_next = occupancy + {{(OCC_W - 1) {1'b0}}, acc_stb_i} - {{(OCC_W - 1) {1'b0}}, message_done};
+  assign msg_room_o = occupancy_next < SLOTS[OCC_W-1:0];
+
+  // Hold the message slots
+  reg [REC_W-1:0] slot_reg[0:SLOTS-1];
+  integer slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        slot_reg[slot] <= {REC_W{1'b0}};
+      end
+    end else if (enqueue) begin
+      slot_reg[wr_ptr] <= {
+        mode_i,
+        latency_i,
+        summary_i,
+        neural_field,
+        passed_field,
+        fired_field,
+        time_tag_i,
+        event_number_i
+      };
+    end
+  end
+
+  // Sequencer state: the output register and the message progress survive a local reset
+  wire out_valid;
+  wire out_last;
+  wire out_complete;
+  wire in_progress;
+  wire retry;
+  wire [WORD_IDX_W-1:0] word_index;
+  reg [31:0] out_data_reg;
+  reg [31:0] crc_reg;
+  wire progress_mismatch;
+  wire index_mismatch;
+
+  wire handshake;
+  wire out_free;
+  wire head_ready;
+  wire abort_due;
+  wire load_word;
+  wire load_abort;
+  wire load_crc;
+
+  assign handshake = out_valid && m_axis_tready;
+  assign out_free = !out_valid || m_axis_tready;
+  assign message_done = handshake && out_last && out_complete;
+
+  // A complete message at the output register still holds its slot until its handshake
+  assign head_ready = (occupancy != {OCC_W{1'b0}}) && !(out_valid && out_last && out_complete);
+
+  // After a local reset the word index restarts, so progress without an index marks a cut message
+  assign abort_due = in_progress && (word_index == {WORD_IDX_W{1'b0}});
+  assign load_abort = !local_rst_i && out_free && abort_due;
+  assign load_word = !local_rst_i && out_free && !abort_due && head_ready;
+  assign load_crc = load_word && (word_index == `TK_MSG_W_CRC);
+
+  // Select the next word of the head message
+  wire [REC_W-1:0] head_record;
+  reg [31:0] message_word;
+
+  assign head_record = slot_reg[rd_ptr];
+
+  always @(*) begin
+    case (word_index)
+      `TK_MSG_W_HEADER: begin
+        message_word = 32'h0000_0000;
+        message_word[`TK_MSG_HDR_MARK_LSB+:8] = `TK_MSG_MARK;
+        message_word[`TK_MSG_HDR_VERSION_LSB+:4] = `TK_MSG_VERSION;
+        message_word[`TK_MSG_HDR_WORDS_LSB+:8] = `TK_MSG_WORDS;
+        message_word[`TK_MSG_HDR_RETRY] = retry;
+      end
+      `TK_MSG_W_EVENT: message_word = head_record[REC_EVENT+:`TK_CNT_W];
+      `TK_MSG_W_TIME_HI: message_word = {16'h0000, head_record[REC_TIME+32+:16]};
+      `TK_MSG_W_TIME_LO: message_word = head_record[REC_TIME+:32];
+      `TK_MSG_W_ENGINES:
+      message_word = {head_record[REC_PASSED+:HALF_W], head_record[REC_FIRED+:HALF_W]};
+      `TK_MSG_W_NEURAL:
+      message_word = {head_record[REC_SUMMARY+:`TK_SUM_W], head_record[REC_NEURAL+:HALF_W]};
+      `TK_MSG_W_CONFIG:
+      message_word = {
+        22'h00_0000, head_record[REC_MODE+:`TK_MODE_W], head_record[REC_LATENCY+:`TK_LAT_W]
+      };
+      default: message_word = ~crc_reg;
+    endcase
+  end
+
+  // Step the CRC over every word that enters the output register
+  wire [31:0] crc_base;
+  wire [31:0] crc_stepped;
+
+  assign crc_base = (word_index == `TK_MSG_W_HEADER) ? CRC_INIT : crc_reg;
+
+  tk_crc32 u_crc (
+      .crc_i (crc_base),
+      .data_i(message_word),
+      .crc_o (crc_stepped)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_data_reg <= 32'h0000_0000;
+      crc_reg <= CRC_INIT;
+    end else if (load_abort) begin
+      // The abort word is the CRC of the words sent, inverted, which is the raw register
+      out_data_reg <= crc_reg;
+      crc_reg <= CRC_INIT;
+    end else if (load_word) begin
+      out_data_reg <= message_word;
+      crc_reg <= load_crc ? CRC_INIT : crc_stepped;
+    end
+  end
+
+  // Triplicate the output register flags and the progress
+  reg out_valid_next;
+  reg out_last_next;
+  reg out_complete_next;
+  reg in_progress_next;
+  reg retry_next;
+
+  always @(*) begin
+    out_valid_next = out_valid && !m_axis_tready;
+    out_last_next = out_last;
+    out_complete_next = out_complete;
+    in_progress_next = in_progress;
+    retry_next = retry;
+    if (load_abort) begin
+      out_valid_next = 1'b1;
+      out_last_next = 1'b1;
+      out_complete_next = 1'b0;
+      in_progress_next = 1'b0;
+      retry_next = 1'b1;
+    end else if (load_word) begin
+      out_valid_next = 1'b1;
+      out_last_next = load_crc;
+      out_complete_next = load_crc;
+      in_progress_next = !load_crc;
+    end
+    if (message_done) begin
+      retry_next = 1'b0;
+    end
+  end
+
+  tk_tmr_reg #(
+      .WIDTH(5)
+  ) u_progress (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({out_valid_next, out_last_next, out_complete_next, in_progress_next, retry_next}),
+      .q_o       ({out_valid, out_last, out_complete, in_progress, retry}),
+      .mismatch_o(progress_mismatch)
+  );
+
+  // Word index and heartbeat are sequencer state, cleared by the local reset
+  wire [WORD_IDX_W-1:0] word_index_next;
+  wire [HB_W-1:0] beat_count;
+
+  assign word_index_next = local_rst_i ? {WORD_IDX_W{1'b0}} : load_word ? word_index + 1'b1 : word_index;
+
+  tk_tmr_reg #(
+      .WIDTH(WORD_IDX_W + HB_W)
+  ) u_sequencer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({word_index_next, local_rst_i ? {HB_W{1'b0}} : beat_count + 1'b1}),
+      .q_o       ({word_index, beat_count}),
+      .mismatch_o(index_mismatch)
+  );
+
+  assign heartbeat_o   = &beat_count;
+
+  assign m_axis_tvalid = out_valid;
+  assign m_axis_tdata  = out_data_reg;
+  assign m_axis_tlast  = out_last;
+
+  wire unused_mismatch = ^{queue_mismatch, progress_mismatch, index_mismatch};
+
+endmodule

@@ -1,0 +1,359 @@
+// Tiaki-TRG trigger decision
+
+`include "tk_defs.vh"
+
+module tk_trigger #(
+    parameter N_ENG = `TK_N_ENG,
+    parameter N_OUT = `TK_N_OUT
+) (
+    input clk,
+    input rst_n,
+    input local_rst_i,
+    input settle_i,
+    input out_settle_i,
+
+    input [`TK_TIMEBASE_W-1:0] timebase_i,
+    input busy_i,
+    input commit_inhibit_i,
+    input unit_inhibit_i,
+    input msg_room_i,
+
+    input evt_valid_i,
+    input [`TK_TIMEBASE_W-1:0] evt_t0_i,
+    input [`TK_FE_SUM_W-1:0] evt_summary_i,
+
+    input nn_valid_i,
+    input [N_OUT-1:0] nn_spikes_i,
+    input [`TK_NNF_W-1:0] nn_flags_i,
+
+    input [N_ENG-1:0] presc_pass_i,
+
+    input [`TK_LAT_W-1:0] cfg_latency_i,
+    input [`TK_WIN_W-1:0] cfg_window_i,
+    input [N_ENG-1:0] cfg_eng_enable_i,
+    input [N_ENG*`TK_COND_W-1:0] cfg_eng_require_i,
+    input [N_ENG*`TK_COND_W-1:0] cfg_eng_forbid_i,
+    input [`TK_FLAG_W-1:0] cfg_policy_i,
+    input [`TK_DEADTIME_W-1:0] cfg_deadtime_i,
+
+    output trigger_accept_o,
+    output decide_stb_o,
+    output [`TK_CLASS_W-1:0] decide_class_o,
+    output [N_ENG-1:0] eng_fired_o,
+    output [N_ENG-1:0] eng_passed_o,
+    output [N_ENG-1:0] presc_step_o,
+    output acc_stb_o,
+    output [`TK_SUM_W-1:0] acc_summary_o,
+    output [N_OUT-1:0] acc_neural_o,
+    output cycle_dead_o,
+    output in_flight_o,
+    output heartbeat_o
+);
+
+  `include "tk_secded_width.vh"
+
+  localparam T0_W = `TK_T0_W;
+  localparam SUM_W = `TK_FE_SUM_W;
+  localparam ENTRY_W = T0_W + SUM_W;
+  localparam CHECK_W = tk_secded_chk_w(ENTRY_W);
+  localparam CODE_W = ENTRY_W + CHECK_W;
+  localparam FLIGHT_DEPTH = 128;
+  localparam LEVEL_W = $clog2(FLIGHT_DEPTH + 1);
+  localparam TICK_IDX_W = 4;
+  localparam SPAN_W = 2;
+  localparam HB_W = 5;
+
+  // The head leaves the queue this many cycles before its decision cycle,
+  // one cycle for each stage between the due check and the decision register.
+  localparam [`TK_LAT_W-1:0] LEAD = 8'd4;
+
+  wire [`TK_LAT_W-1:0] due_age;
+  wire [LEVEL_W-1:0] flight_level;
+  wire flight_full;
+  wire flight_empty;
+  wire [CODE_W-1:0] flight_head;
+  wire pop;
+
+  // Encode each closed window for the in-flight queue
+  wire [CODE_W-1:0] entry_code;
+  reg [CODE_W-1:0] push_code_reg;
+  wire push_valid;
+  wire push_mismatch;
+
+  tk_secded_enc #(
+      .DATA_W(ENTRY_W)
+  ) u_entry_enc (
+      .data_i({evt_t0_i[T0_W-1:0], evt_summary_i}),
+      .code_o(entry_code)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_code_reg <= {CODE_W{1'b0}};
+    end else if (evt_valid_i) begin
+      push_code_reg <= entry_code;
+    end
+  end
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_push_valid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (evt_valid_i),
+      .q_o       (push_valid),
+      .mismatch_o(push_mismatch)
+  );
+
+  // Queue the events in flight
+  tk_fifo #(
+      .WIDTH   (CODE_W),
+      .DEPTH   (FLIGHT_DEPTH),
+      .TMR_PTRS(1)
+  ) u_flight (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (push_valid),
+      .push_data_i(push_code_reg),
+      .full_o     (flight_full),
+      .pop_i      (pop),
+      .pop_data_o (flight_head),
+      .empty_o    (flight_empty),
+      .level_o    (flight_level)
+  );
+
+  // Register the head word, still coded, so an upset here is corrected too
+  reg [CODE_W-1:0] head_code_reg;
+  wire head_valid;
+  wire head_mismatch;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_code_reg <= {CODE_W{1'b0}};
+    end else begin
+      head_code_reg <= flight_head;
+    end
+  end
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_head_valid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (!flight_empty && !pop),
+      .q_o       (head_valid),
+      .mismatch_o(head_mismatch)
+  );
+
+  // Check the head for its due cycle
+  wire [ENTRY_W-1:0] head_entry;
+  wire head_single_err;
+  wire head_uncorr;
+  wire [T0_W-1:0] head_t0;
+  wire [SUM_W-1:0] head_summary;
+  wire [T0_W-1:0] head_age;
+  wire head_due;
+
+  tk_secded_dec #(
+      .DATA_W(ENTRY_W)
+  ) u_head_dec (
+      .code_i      (head_code_reg),
+      .data_o      (head_entry),
+      .single_err_o(head_single_err),
+      .double_err_o(head_uncorr)
+  );
+
+  assign head_t0 = head_entry[SUM_W+:T0_W];
+  assign head_summary = head_entry[SUM_W-1:0];
+  assign head_age = timebase_i[T0_W-1:0] - head_t0;
+  assign due_age = cfg_latency_i - LEAD;
+  assign head_due = head_age >= {1'b0, due_age};
+
+  // An uncorrectable head leaves at once, so it can never block the queue
+  assign pop = head_valid && (head_due || head_uncorr);
+
+  // Find the neural ticks overlapping [t0 - p, t0 + W - 1]
+  wire [T0_W-1:0] first_cycle;
+  wire [T0_W-1:0] last_cycle;
+  wire [TICK_IDX_W-1:0] first_tick;
+  wire [TICK_IDX_W-1:0] last_tick;
+  wire [TICK_IDX_W-1:0] tick_span;
+
+  assign first_cycle = head_t0 - `TK_SPIKE_OFFSET;
+  assign last_cycle  = head_t0 + {{(T0_W - `TK_WIN_W) {1'b0}}, cfg_window_i} - 1'b1;
+  assign first_tick  = first_cycle[`TK_TICK_W+:TICK_IDX_W];
+  assign last_tick   = last_cycle[`TK_TICK_W+:TICK_IDX_W];
+  assign tick_span   = last_tick - first_tick;
+
+  // Read the neural ring in stage 1
+  wire s1_valid;
+  wire s1_mismatch;
+  reg [SUM_W-1:0] s1_summary_reg;
+  reg s1_uncorr_reg;
+  reg [TICK_IDX_W-1:0] s1_first_reg;
+  reg [SPAN_W-1:0] s1_span_reg;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_s1_valid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (pop),
+      .q_o       (s1_valid),
+      .mismatch_o(s1_mismatch)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_summary_reg <= {SUM_W{1'b0}};
+      s1_uncorr_reg  <= 1'b0;
+      s1_first_reg   <= {TICK_IDX_W{1'b0}};
+      s1_span_reg    <= {SPAN_W{1'b0}};
+    end else if (pop) begin
+      s1_summary_reg <= head_summary;
+      s1_uncorr_reg  <= head_uncorr;
+      s1_first_reg   <= first_tick;
+      s1_span_reg    <= tick_span[SPAN_W-1:0];
+    end
+  end
+
+  wire [N_OUT-1:0] window_neural;
+  wire [`TK_NNF_W-1:0] window_nn_flags;
+
+  tk_trigger_neural #(
+      .N_OUT(N_OUT)
+  ) u_neural (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .timebase_i (timebase_i),
+      .nn_valid_i (nn_valid_i),
+      .nn_spikes_i(nn_spikes_i),
+      .nn_flags_i (nn_flags_i),
+      .first_i    (s1_first_reg),
+      .span_i     (s1_span_reg),
+      .neural_o   (window_neural),
+      .flags_o    (window_nn_flags)
+  );
+
+  // Assemble the condition vector in stage 2
+  wire s2_valid;
+  wire s2_mismatch;
+  reg [`TK_SUM_W-1:0] s2_summary_reg;
+  reg [N_OUT-1:0] s2_neural_reg;
+  reg s2_uncorr_reg;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_s2_valid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (s1_valid),
+      .q_o       (s2_valid),
+      .mismatch_o(s2_mismatch)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_summary_reg <= {`TK_SUM_W{1'b0}};
+      s2_neural_reg  <= {N_OUT{1'b0}};
+      s2_uncorr_reg  <= 1'b0;
+    end else if (s1_valid) begin
+      s2_summary_reg <= {1'b0, window_nn_flags, s1_summary_reg};
+      s2_neural_reg  <= window_neural;
+      s2_uncorr_reg  <= s1_uncorr_reg;
+    end
+  end
+
+  // Track deadtime, busy and dead cycles
+  wire event_dead;
+
+  tk_trigger_deadtime u_deadtime (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .local_rst_i     (local_rst_i),
+      .settle_i        (settle_i),
+      .out_settle_i    (out_settle_i),
+      .busy_i          (busy_i),
+      .commit_inhibit_i(commit_inhibit_i),
+      .unit_inhibit_i  (unit_inhibit_i),
+      .msg_room_i      (msg_room_i),
+      .accept_i        (trigger_accept_o),
+      .cfg_deadtime_i  (cfg_deadtime_i),
+      .event_dead_o    (event_dead),
+      .cycle_dead_o    (cycle_dead_o)
+  );
+
+  // Run engines, prescale and class in stages 3 and 4
+  wire engines_busy;
+
+  tk_trigger_engines #(
+      .N_ENG(N_ENG),
+      .N_OUT(N_OUT)
+  ) u_engines (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .local_rst_i      (local_rst_i),
+      .s2_valid_i       (s2_valid),
+      .s2_summary_i     (s2_summary_reg),
+      .s2_neural_i      (s2_neural_reg),
+      .s2_uncorr_i      (s2_uncorr_reg),
+      .event_dead_i     (event_dead),
+      .presc_pass_i     (presc_pass_i),
+      .cfg_eng_enable_i (cfg_eng_enable_i),
+      .cfg_eng_require_i(cfg_eng_require_i),
+      .cfg_eng_forbid_i (cfg_eng_forbid_i),
+      .cfg_policy_i     (cfg_policy_i),
+      .trigger_accept_o (trigger_accept_o),
+      .decide_stb_o     (decide_stb_o),
+      .decide_class_o   (decide_class_o),
+      .eng_fired_o      (eng_fired_o),
+      .eng_passed_o     (eng_passed_o),
+      .presc_step_o     (presc_step_o),
+      .acc_stb_o        (acc_stb_o),
+      .acc_summary_o    (acc_summary_o),
+      .acc_neural_o     (acc_neural_o),
+      .busy_o           (engines_busy)
+  );
+
+  assign in_flight_o = push_valid || !flight_empty || s1_valid || s2_valid || engines_busy;
+
+  // Beat from a free-running counter
+  wire [HB_W-1:0] beat_count;
+  wire beat_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(HB_W)
+  ) u_beat (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (local_rst_i ? {HB_W{1'b0}} : beat_count + 1'b1),
+      .q_o       (beat_count),
+      .mismatch_o(beat_mismatch)
+  );
+
+  assign heartbeat_o = &beat_count;
+
+  // Leave the queue level and the voter flags to the bound checker
+  wire unused_status = ^{
+    evt_t0_i[`TK_TIMEBASE_W-1:T0_W],
+    first_cycle[T0_W-1],
+    first_cycle[`TK_TICK_W-1:0],
+    last_cycle[T0_W-1],
+    last_cycle[`TK_TICK_W-1:0],
+    tick_span[TICK_IDX_W-1:SPAN_W],
+    flight_full,
+    flight_level,
+    head_single_err,
+    push_mismatch,
+    head_mismatch,
+    s1_mismatch,
+    s2_mismatch,
+    beat_mismatch
+  };
+
+endmodule

@@ -1,0 +1,82 @@
+// Tiaki-TRG deadtime and busy
+
+`include "tk_defs.vh"
+
+module tk_trigger_deadtime (
+    input clk,
+    input rst_n,
+    input local_rst_i,
+    input settle_i,
+    input out_settle_i,
+
+    input busy_i,
+    input commit_inhibit_i,
+    input unit_inhibit_i,
+    input msg_room_i,
+    input accept_i,
+    input [`TK_DEADTIME_W-1:0] cfg_deadtime_i,
+
+    output event_dead_o,
+    output cycle_dead_o
+);
+
+  localparam DT_W = `TK_DEADTIME_W;
+
+  // Synchronize busy
+  wire busy_sync;
+
+  tk_sync_2ff #(
+      .WIDTH(1)
+  ) u_busy_sync (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .async_i(busy_i),
+      .sync_o (busy_sync)
+  );
+
+  // Accept deadtime counter
+  wire [DT_W-1:0] deadtime_count;
+  reg  [DT_W-1:0] deadtime_next;
+
+  always @(*) begin
+    if (local_rst_i) begin
+      deadtime_next = {DT_W{1'b0}};
+    end else if (accept_i) begin
+      deadtime_next = cfg_deadtime_i;
+    end else if (deadtime_count != {DT_W{1'b0}}) begin
+      deadtime_next = deadtime_count - 1'b1;
+    end else begin
+      deadtime_next = deadtime_count;
+    end
+  end
+
+  // Register busy and the queue room for the dead cycle
+  wire busy_dead;
+  wire room_dead;
+  wire control_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(DT_W + 2)
+  ) u_control (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({deadtime_next, busy_sync && !local_rst_i, !msg_room_i}),
+      .q_o       ({deadtime_count, busy_dead, room_dead}),
+      .mismatch_o(control_mismatch)
+  );
+
+  // Unit resets and settles of the trigger and output units kill the decision
+  wire unit_dead;
+
+  assign unit_dead = local_rst_i || settle_i || out_settle_i;
+
+  // A decision registered now takes effect in the next cycle, so look one cycle ahead
+  assign event_dead_o = busy_sync || (deadtime_next != {DT_W{1'b0}}) || !msg_room_i || unit_dead;
+
+  assign cycle_dead_o = busy_dead || (deadtime_count != {DT_W{1'b0}}) || room_dead ||
+      commit_inhibit_i || unit_inhibit_i || unit_dead;
+
+  wire unused_mismatch = control_mismatch;
+
+endmodule
