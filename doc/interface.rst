@@ -343,7 +343,17 @@ A row with an uncorrectable error contributes nothing to the sums. Its core
 neural path is held, every membrane and refractory count is cleared, and the
 outputs are zero. A commit flush clears them too.
 
-The output of tick k is available to the decision by cycle 16k + 60.
+The output of tick k is available to the decision at cycle 16k + 60. The first
+output after reset is that of tick 0, at cycle 60.
+
+A neural tick is held when its input tick was held or when the path is held,
+or the unit is in local reset or settling, while the unit computes it: cycles
+16k + 18 to 16k + 37 for layer 1 and 16k + 38 to 16k + 57 for layer 2. In the
+encoder, a tick is held when the path is held, or the encoder is in local reset
+or settling, in any cycle of the tick, and in every such cycle the pending
+counts are cleared and hits are ignored. A held tick gives zero spikes and
+clears the membranes and refractory counts. A flush clears them without
+flagging the tick.
 
 Weight rows
 ~~~~~~~~~~~
@@ -357,10 +367,21 @@ Bits            Content
 [8+6i+5:8+6i]   Weight of neuron i of the core (layer 1), or from neuron i of core c (layer 2, row c)
 ==============  ===================================================================
 
-Layer-1 rows are 0 to 63. Layer-2 rows are 0 to N_CORES - 1. A single-bit error
-in a stored row is corrected as it is read, so the computation is unaffected,
-and the corrected row is written back in the next tick. A double-bit error
-makes the row uncorrectable.
+Layer-1 rows are 0 to 63. Layer-2 rows are 0 to N_CORES - 1. After reset every
+row is written as zero during cycles 1 to 20, so all weights read zero until
+the host writes them.
+
+A single-bit error in a stored row is corrected as it is read, so the
+computation is unaffected, and the corrected row is written back in its slot of
+the next tick. Each weight memory writes back at most one corrected row per
+tick. Another corrected row of the same memory is corrected again when it is
+read and written back in a later tick. A correction is counted when its
+write-back is done.
+
+A double-bit error makes the row uncorrectable. A row marked uncorrectable
+contributes nothing and is not written back until the host rewrites it. Each
+newly marked row is counted once and raises one WEIGHT_ECC fault, and rows
+newly marked in the same cycle share one fault.
 
 Decision
 ~~~~~~~~
@@ -748,8 +769,9 @@ Offset   Name              Acc   Content
 0x0720   NN_INVALID        RO    [15:0] invalid cores, [31:16] invalid output neurons
 =======  ================  ====  ========================================================
 
-A write command holds PREADY low until the row is written, at most about 40
-cycles. It completes with PSLVERR and writes nothing unless the neural path is
+A write command holds PREADY low until the row is written in its slot (layer-1
+row j at tick phase j div 4, layer-2 row r at phase (4 + r) mod 16), within 19
+cycles of the request plus the slave's own wait states. It completes with PSLVERR and writes nothing unless the neural path is
 held. It clears the row's uncorrectable mark. A read command holds PREADY low
 until the row has been read in its compute slot. A command with both bits set,
 a row outside the layer (64 rows in layer 1, N_CORES in layer 2), or a core or

@@ -1,0 +1,740 @@
+// Neural path testbench: spike encoder, layer 1 and layer 2
+
+`include "tk_defs.vh"
+
+`ifndef TB_RAM_MEM
+`define TB_RAM_MEM u_ram.g_macro.g_slice[0].g_64.u_macro.mem
+`endif
+
+module tb_neural;
+
+  localparam N_TILES = `TK_N_TILES;
+  localparam N_TOWERS = `TK_N_TOWERS;
+  localparam N_SPK = N_TILES + (`TK_LAYERS + 2) * N_TOWERS;
+  localparam N_CORES = `TK_N_CORES;
+  localparam N_NPC = `TK_N_NPC;
+  localparam N_OUT = `TK_N_OUT;
+  localparam N_L1 = N_CORES * N_NPC;
+  localparam ROWS = `TK_AXONS;
+  localparam DW = `TK_ROW_DATA_W;
+  localparam WW = `TK_WEIGHT_W;
+  localparam AW = `TK_WADDR_IDX_W + `TK_WADDR_ROW_W + 1;
+  localparam MAX_CYCLES = 60000;
+  localparam U_ENC = 0;
+  localparam U_L1 = 1;
+  localparam U_L2 = 2;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  reg [`TK_TIMEBASE_W-1:0] timebase = '0;
+  reg [N_SPK-1:0] spike_in = '0;
+  reg hold = 1'b1;
+  reg flush = 1'b0;
+  reg [2:0] local_rst = '0;
+  reg [2:0] settle = '0;
+  reg wt_req = 1'b0;
+  reg wt_write = 1'b0;
+  reg [AW-1:0] wt_addr = '0;
+  reg [DW-1:0] wt_wdata = '0;
+  reg [N_CORES*16-1:0] cfg_core_threshold;
+  reg [N_CORES*16-1:0] cfg_core_reset;
+  reg [N_CORES*4-1:0] cfg_core_leak;
+  reg [N_CORES*4-1:0] cfg_core_refractory;
+  reg [15:0] cfg_l2_threshold = 16'd32;
+  reg [15:0] cfg_l2_reset = 16'd0;
+  reg [3:0] cfg_l2_leak = 4'd3;
+  reg [3:0] cfg_l2_refractory = 4'd2;
+
+  wire spk_valid;
+  wire [N_SPK-1:0] spk_vec;
+  wire spk_overflow;
+  wire spk_held;
+  wire [8:0] drop_count;
+  wire l1_valid;
+  wire [N_L1-1:0] l1_spikes;
+  wire [`TK_NNF_W-1:0] l1_flags;
+  wire nn_valid;
+  wire [N_OUT-1:0] nn_spikes;
+  wire [`TK_NNF_W-1:0] nn_flags;
+  wire l1_ack;
+  wire l1_err;
+  wire [DW-1:0] l1_rdata;
+  wire [1:0] l1_status;
+  wire l2_ack;
+  wire l2_err;
+  wire [DW-1:0] l2_rdata;
+  wire [1:0] l2_status;
+  wire [N_CORES-1:0] l1_invalid;
+  wire [N_OUT-1:0] l2_invalid;
+  wire l1_fault;
+  wire l2_fault;
+  wire [15:0] l1_corrected;
+  wire [15:0] l1_uncorrectable;
+  wire [15:0] l2_corrected;
+  wire [15:0] l2_uncorrectable;
+  wire [2:0] heartbeat;
+
+  always #5 clk = ~clk;
+
+  tk_spike_enc #(
+      .N_SPK(N_SPK)
+  ) u_spike_enc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .local_rst_i   (local_rst[U_ENC]),
+      .settle_i      (settle[U_ENC]),
+      .spike_in_i    (spike_in),
+      .timebase_i    (timebase),
+      .hold_i        (hold),
+      .flush_i       (flush),
+      .spk_valid_o   (spk_valid),
+      .spk_vec_o     (spk_vec),
+      .spk_overflow_o(spk_overflow),
+      .spk_held_o    (spk_held),
+      .drop_count_o  (drop_count),
+      .heartbeat_o   (heartbeat[U_ENC])
+  );
+
+  tk_neuron_l1 #(
+      .N_SPK  (N_SPK),
+      .N_CORES(N_CORES),
+      .N_NPC  (N_NPC)
+  ) u_neuron_l1 (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .local_rst_i          (local_rst[U_L1]),
+      .settle_i             (settle[U_L1]),
+      .timebase_i           (timebase),
+      .hold_i               (hold),
+      .flush_i              (flush),
+      .spk_valid_i          (spk_valid),
+      .spk_vec_i            (spk_vec),
+      .spk_overflow_i       (spk_overflow),
+      .spk_held_i           (spk_held),
+      .cfg_threshold_i      (cfg_core_threshold),
+      .cfg_reset_i          (cfg_core_reset),
+      .cfg_leak_i           (cfg_core_leak),
+      .cfg_refractory_i     (cfg_core_refractory),
+      .wt_req_i             (wt_req),
+      .wt_write_i           (wt_write),
+      .wt_addr_i            (wt_addr),
+      .wt_wdata_i           (wt_wdata),
+      .wt_ack_o             (l1_ack),
+      .wt_err_o             (l1_err),
+      .wt_rdata_o           (l1_rdata),
+      .wt_status_o          (l1_status),
+      .l1_valid_o           (l1_valid),
+      .l1_spikes_o          (l1_spikes),
+      .l1_flags_o           (l1_flags),
+      .core_invalid_o       (l1_invalid),
+      .ecc_fault_o          (l1_fault),
+      .corrected_count_o    (l1_corrected),
+      .uncorrectable_count_o(l1_uncorrectable),
+      .heartbeat_o          (heartbeat[U_L1])
+  );
+
+  tk_neuron_l2 #(
+      .N_CORES(N_CORES),
+      .N_NPC  (N_NPC),
+      .N_OUT  (N_OUT)
+  ) u_neuron_l2 (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .local_rst_i          (local_rst[U_L2]),
+      .settle_i             (settle[U_L2]),
+      .timebase_i           (timebase),
+      .hold_i               (hold),
+      .flush_i              (flush),
+      .l1_valid_i           (l1_valid),
+      .l1_spikes_i          (l1_spikes),
+      .l1_flags_i           (l1_flags),
+      .cfg_threshold_i      (cfg_l2_threshold),
+      .cfg_reset_i          (cfg_l2_reset),
+      .cfg_leak_i           (cfg_l2_leak),
+      .cfg_refractory_i     (cfg_l2_refractory),
+      .wt_req_i             (wt_req),
+      .wt_write_i           (wt_write),
+      .wt_addr_i            (wt_addr),
+      .wt_wdata_i           (wt_wdata),
+      .wt_ack_o             (l2_ack),
+      .wt_err_o             (l2_err),
+      .wt_rdata_o           (l2_rdata),
+      .wt_status_o          (l2_status),
+      .nn_valid_o           (nn_valid),
+      .nn_spikes_o          (nn_spikes),
+      .nn_flags_o           (nn_flags),
+      .out_invalid_o        (l2_invalid),
+      .ecc_fault_o          (l2_fault),
+      .corrected_count_o    (l2_corrected),
+      .uncorrectable_count_o(l2_uncorrectable),
+      .heartbeat_o          (heartbeat[U_L2])
+  );
+
+  // Seeded generator
+  int unsigned seed = 1;
+  int unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  int errors = 0;
+  int cyc = -8;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors < 12) $display("ERROR cycle %0d: %s", cyc, msg);
+  endtask
+
+  // Reference weights
+  logic [DW-1:0] l1_row[N_CORES][ROWS];
+  logic [DW-1:0] l2_row[N_OUT][N_CORES];
+  int l2_excluded_from[N_OUT][N_CORES];
+  int l2_excluded_until[N_OUT][N_CORES];
+
+  // Per-cycle record of the controls
+  bit hold_at[MAX_CYCLES];
+  bit flush_at[MAX_CYCLES];
+  bit lrst_at[3][MAX_CYCLES];
+  bit settle_at[3][MAX_CYCLES];
+
+  // Reference encoder state
+  int pend[N_SPK];
+  bit prev_in[N_SPK];
+  bit overflow_run = 0;
+  bit held_run = 0;
+  logic [N_SPK-1:0] ref_s[int];
+  bit ref_overflow[int];
+  bit ref_enc_held[int];
+  longint ref_drops = 0;
+  longint dut_drops = 0;
+  int overflow_ticks = 0;
+
+  function automatic void ref_encoder_cycle(int n);
+    bit quiet;
+    bit last;
+    int a;
+    logic [N_SPK-1:0] s;
+    bit hit;
+    quiet = hold || flush || local_rst[U_ENC];
+    last = (n % 16) == 15;
+    s = '0;
+    for (int i = 0; i < N_SPK; i++) begin
+      hit = spike_in[i] && !prev_in[i];
+      prev_in[i] = spike_in[i];
+      a = pend[i] + int'(hit);
+      if (last && a > 0 && !quiet) begin
+        s[i] = 1'b1;
+        a--;
+      end
+      if (a > 3 && !quiet) begin
+        ref_drops++;
+        overflow_run = 1;
+        a = 3;
+      end
+      pend[i] = quiet ? 0 : a;
+    end
+    held_run = held_run || hold || local_rst[U_ENC] || settle[U_ENC];
+    if (last) begin
+      ref_s[n/16] = s;
+      ref_overflow[n/16] = overflow_run;
+      ref_enc_held[n/16] = held_run;
+      if (overflow_run) overflow_ticks++;
+      overflow_run = 0;
+      held_run = 0;
+    end
+  endfunction
+
+  // Reference neurons
+  int v1[N_L1];
+  int rc1[N_L1];
+  bit s1[int][N_L1];
+  int v2[N_OUT];
+  int rc2[N_OUT];
+  bit held1[int];
+  bit uncorr2[int];
+  bit invalid2[int];
+
+  function automatic bit any_in(int unit_index, int first, int last_cycle, bit use_hold,
+                                bit use_init);
+    for (int n = first; n <= last_cycle; n++) begin
+      if (n < 0) return 1;
+      if (use_init && n < 20) return 1;
+      if (use_hold && hold_at[n]) return 1;
+      if (lrst_at[unit_index][n] || settle_at[unit_index][n]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit any_flush(int first, int last_cycle);
+    for (int n = first; n <= last_cycle; n++) begin
+      if (n >= 0 && flush_at[n]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int wt(logic [DW-1:0] row, int i);
+    logic signed [WW-1:0] w;
+    w = row[`TK_SRC_W+WW*i+:WW];
+    return int'(w);
+  endfunction
+
+  function automatic void neuron_step(
+      inout int v, inout int rc, output bit spike, input int in_sum, input int leak, input int thr,
+      input int rst_v, input int refr, input bit held, input bit clear_before, input bit clear_at);
+    int t;
+    int vp;
+    if (clear_before) begin
+      v  = 0;
+      rc = 0;
+    end
+    t  = v - (v >>> leak) + in_sum;
+    vp = (t > 32767) ? 32767 : ((t < -32768) ? -32768 : t);
+    if (held || clear_at) begin
+      v = 0;
+      rc = 0;
+      spike = 0;
+    end else if (rc > 0) begin
+      rc--;
+      v = rst_v;
+      spike = 0;
+    end else if (vp >= thr) begin
+      spike = 1;
+      v = rst_v;
+      rc = refr;
+    end else begin
+      v = vp;
+      spike = 0;
+    end
+  endfunction
+
+  // Layer 1 of tick k, updated at cycle 16k + 37
+  function automatic void ref_layer1(int k);
+    int u;
+    int in_sum;
+    int src;
+    bit held;
+    bit sp;
+    logic [N_SPK-1:0] s;
+    u = 16 * k + 37;
+    s = ref_s.exists(k) ? ref_s[k] : '0;
+    held = (ref_enc_held.exists(k) ? ref_enc_held[k] : 1'b1) || any_in(U_L1, 16 * k + 18, u, 1, 1);
+    held1[k] = held;
+    for (int c = 0; c < N_CORES; c++) begin
+      for (int i = 0; i < N_NPC; i++) begin
+        in_sum = 0;
+        for (int j = 0; j < ROWS; j++) begin
+          src = int'(l1_row[c][j][`TK_SRC_W-1:0]);
+          if (src < N_SPK && s[src]) in_sum += wt(l1_row[c][j], i);
+        end
+        neuron_step(v1[c*N_NPC+i], rc1[c*N_NPC+i], sp, in_sum, int'(cfg_core_leak[c*4+:4]),
+                    int'($signed(cfg_core_threshold[c*16+:16])), int'($signed(
+                    cfg_core_reset[c*16+:16])), int'(cfg_core_refractory[c*4+:4]), held, any_flush(
+                    16 * k + 22, u - 1), any_flush(u, u));
+        s1[k][c*N_NPC+i] = sp;
+      end
+    end
+  endfunction
+
+  // Layer 2 of tick k, updated at cycle 16k + 57
+  function automatic void ref_layer2(int k, output logic [N_OUT-1:0] spikes,
+                                     output logic [3:0] flags);
+    int u;
+    int in_sum;
+    bit held;
+    bit sp;
+    bit uncorr;
+    bit invalid;
+    u = 16 * k + 57;
+    held = held1[k] || any_in(U_L2, 16 * k + 38, u, 1, 1);
+    uncorr = 0;
+    invalid = 0;
+    for (int n = 0; n < N_OUT; n++) begin
+      in_sum = 0;
+      for (int c = 0; c < N_CORES; c++) begin
+        if (l2_excluded_from[n][c] <= k && k < l2_excluded_until[n][c]) begin
+          uncorr  = 1;
+          invalid = 1;
+          continue;
+        end
+        for (int i = 0; i < N_NPC; i++) begin
+          if (s1[k][c*N_NPC+i]) in_sum += wt(l2_row[n][c], i);
+        end
+      end
+      neuron_step(v2[n], rc2[n], sp, in_sum, int'(cfg_l2_leak), int'($signed(cfg_l2_threshold)),
+                  int'($signed(cfg_l2_reset)), int'(cfg_l2_refractory), held, any_flush(
+                  16 * k + 42, u - 1), any_flush(u, u));
+      spikes[n] = sp;
+    end
+    flags = '0;
+    flags[`TK_NNF_OVERFLOW] = ref_overflow.exists(k) ? ref_overflow[k] : 1'b0;
+    flags[`TK_NNF_UNCORR] = uncorr;
+    flags[`TK_NNF_INVALID] = invalid;
+    flags[`TK_NNF_HELD] = held;
+  endfunction
+
+  // Checks of the handovers
+  int l1_checked = 0;
+  int nn_checked = 0;
+  int nn_spike_count = 0;
+  int held_ticks_seen = 0;
+  int fault_pulses = 0;
+
+  task automatic check_outputs(int n);
+    int k;
+    logic [N_OUT-1:0] exp_spikes;
+    logic [3:0] exp_flags;
+    logic [N_L1-1:0] exp_l1;
+    if (n >= 0 && (n % 16) == 6 && n >= 38) begin
+      k = (n - 38) / 16;
+      ref_layer1(k);
+      for (int b = 0; b < N_L1; b++) exp_l1[b] = s1[k][b];
+      if (!l1_valid) fail($sformatf("l1_valid missing for tick %0d", k));
+      if (l1_spikes !== exp_l1) fail($sformatf("layer-1 spikes of tick %0d differ", k));
+      if (l1_flags[`TK_NNF_HELD] !== held1[k]) fail($sformatf("layer-1 held flag of tick %0d", k));
+      if (l1_flags[`TK_NNF_OVERFLOW] !== (ref_overflow.exists(k) ? ref_overflow[k] : 1'b0)) begin
+        fail($sformatf("layer-1 overflow flag of tick %0d", k));
+      end
+      l1_checked++;
+    end else if (l1_valid) begin
+      fail("l1_valid off its phase");
+    end
+    if (n >= 60 && (n - 60) % 16 == 0) begin
+      k = (n - 60) / 16;
+      ref_layer2(k, exp_spikes, exp_flags);
+      if (!nn_valid) fail($sformatf("nn_valid missing at 16k + 60 for tick %0d", k));
+      if (nn_spikes !== exp_spikes || nn_flags !== exp_flags) begin
+        fail($sformatf(
+             "tick %0d: spikes %h/%h flags %b/%b", k, nn_spikes, exp_spikes, nn_flags, exp_flags));
+      end
+      if (exp_flags[`TK_NNF_HELD]) held_ticks_seen++;
+      nn_spike_count += $countones(nn_spikes);
+      nn_checked++;
+    end else if (nn_valid) begin
+      fail("nn_valid off cycle 16k + 60");
+    end
+  endtask
+
+  // Input stimulus modes
+  int density = 0;
+  int storm_inputs = 0;
+  int lrst_left[3] = '{0, 0, 0};
+  int settle_left[3] = '{0, 0, 0};
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > MAX_CYCLES - 2) begin
+      $display("FAIL neural: watchdog at cycle %0d", cyc);
+      $finish(1);
+    end
+    if (rst_n) begin
+      dut_drops <= dut_drops + longint'(drop_count);
+      if (l1_fault || l2_fault) fault_pulses <= fault_pulses + 1;
+    end
+  end
+
+  // Controls set by the test, applied at the start of the next cycle
+  bit hold_s = 1'b1;
+  bit flush_s = 1'b0;
+  bit wt_req_s = 1'b0;
+  bit wt_write_s = 1'b0;
+  logic [AW-1:0] wt_addr_s = '0;
+  logic [DW-1:0] wt_wdata_s = '0;
+  bit running = 1'b0;
+  event cycle_done;
+
+  // Drive cycle n, run the reference encoder and check the outputs
+  always @(negedge clk) begin
+    if (running) begin
+      timebase = 16'(cyc);
+      hold = hold_s;
+      flush = flush_s;
+      wt_req = wt_req_s;
+      wt_write = wt_write_s;
+      wt_addr = wt_addr_s;
+      wt_wdata = wt_wdata_s;
+      for (int i = 0; i < N_SPK; i++) begin
+        if (i < storm_inputs) begin
+          spike_in[i] = cyc[0];
+        end else begin
+          spike_in[i] = (rnd() % 1000) < density;
+        end
+      end
+      for (int u = 0; u < 3; u++) begin
+        local_rst[u] = lrst_left[u] > 0;
+        settle[u] = settle_left[u] > 0;
+        if (lrst_left[u] > 0) lrst_left[u]--;
+        if (settle_left[u] > 0) settle_left[u]--;
+      end
+      if (cyc >= 0) begin
+        hold_at[cyc]  = hold;
+        flush_at[cyc] = flush;
+        for (int u = 0; u < 3; u++) begin
+          lrst_at[u][cyc]   = local_rst[u];
+          settle_at[u][cyc] = settle[u];
+        end
+        ref_encoder_cycle(cyc);
+        check_outputs(cyc);
+      end
+      ->cycle_done;
+    end
+  end
+
+  task automatic next_cycle();
+    @(cycle_done);
+  endtask
+
+  task automatic run_ticks(int n);
+    repeat (16 * n) next_cycle();
+  endtask
+
+  // Host access as the configuration unit drives it
+  int last_ack_cycle = 0;
+
+  task automatic wt_access(bit write, int layer, int index, int row, logic [DW-1:0] data,
+                           output bit err, output logic [DW-1:0] rdata, output logic [1:0] status);
+    int waited;
+    wt_req_s = 1'b1;
+    wt_write_s = write;
+    wt_addr_s = AW'((layer << 10) | (index << 6) | row);
+    wt_wdata_s = data;
+    waited = 0;
+    do begin
+      next_cycle();
+      waited++;
+      if (layer == 0 && l2_ack) fail("layer 2 acknowledged a layer-1 access");
+      if (layer == 1 && l1_ack) fail("layer 1 acknowledged a layer-2 access");
+    end while (!(layer == 0 ? l1_ack : l2_ack) && waited < 100);
+    if (waited >= 100) fail("weight access never acknowledged");
+    if (write && waited > 40) fail($sformatf("weight write took %0d cycles", waited));
+    last_ack_cycle = cyc;
+    err = layer == 0 ? l1_err : l2_err;
+    rdata = layer == 0 ? l1_rdata : l2_rdata;
+    status = layer == 0 ? l1_status : l2_status;
+    wt_req_s = 1'b0;
+    next_cycle();
+  endtask
+
+  function automatic logic [DW-1:0] random_row(int src_range);
+    logic [DW-1:0] r;
+    r = '0;
+    r[`TK_SRC_W-1:0] = 8'(rnd() % src_range);
+    for (int i = 0; i < 8; i++) r[`TK_SRC_W+WW*i+:WW] = 6'(int'(rnd() % 40) - 14);
+    return r;
+  endfunction
+
+  // Flip bits of a stored layer-2 row
+  task automatic flip_l2(int n, int r, int b0, int b1);
+    logic [63:0] word;
+    case (n)
+      3: word = u_neuron_l2.g_out[3].u_out.u_bank.`TB_RAM_MEM[r];
+      default: word = u_neuron_l2.g_out[5].u_out.u_bank.`TB_RAM_MEM[r];
+    endcase
+    word[b0] = ~word[b0];
+    if (b1 >= 0) word[b1] = ~word[b1];
+    case (n)
+      3: u_neuron_l2.g_out[3].u_out.u_bank.`TB_RAM_MEM[r] = word;
+      default: u_neuron_l2.g_out[5].u_out.u_bank.`TB_RAM_MEM[r] = word;
+    endcase
+  endtask
+
+  task automatic flip_l1(int c, int j, int b0);
+    logic [63:0] word;
+    case (j & 3)
+      0: word = u_neuron_l1.g_core[2].u_core.g_bank[0].u_bank.`TB_RAM_MEM[j>>2];
+      1: word = u_neuron_l1.g_core[2].u_core.g_bank[1].u_bank.`TB_RAM_MEM[j>>2];
+      2: word = u_neuron_l1.g_core[2].u_core.g_bank[2].u_bank.`TB_RAM_MEM[j>>2];
+      default: word = u_neuron_l1.g_core[2].u_core.g_bank[3].u_bank.`TB_RAM_MEM[j>>2];
+    endcase
+    word[b0] = ~word[b0];
+    case (j & 3)
+      0: u_neuron_l1.g_core[2].u_core.g_bank[0].u_bank.`TB_RAM_MEM[j>>2] = word;
+      1: u_neuron_l1.g_core[2].u_core.g_bank[1].u_bank.`TB_RAM_MEM[j>>2] = word;
+      2: u_neuron_l1.g_core[2].u_core.g_bank[2].u_bank.`TB_RAM_MEM[j>>2] = word;
+      default: u_neuron_l1.g_core[2].u_core.g_bank[3].u_bank.`TB_RAM_MEM[j>>2] = word;
+    endcase
+  endtask
+
+  initial begin
+    bit err;
+    logic [DW-1:0] rdata;
+    logic [1:0] status;
+    logic [DW-1:0] data;
+    int k;
+    int a;
+    void'($value$plusargs("seed=%d", seed));
+    rng_state = 32'h2545_F491 ^ seed;
+    $display("neural: seed %0d", seed);
+    for (int i = 0; i < N_SPK; i++) begin
+      pend[i] = 0;
+      prev_in[i] = 0;
+    end
+    for (int i = 0; i < N_L1; i++) begin
+      v1[i]  = 0;
+      rc1[i] = 0;
+    end
+    for (int n = 0; n < N_OUT; n++) begin
+      v2[n]  = 0;
+      rc2[n] = 0;
+      for (int c = 0; c < N_CORES; c++) begin
+        l2_row[n][c] = '0;
+        l2_excluded_from[n][c] = 1 << 30;
+        l2_excluded_until[n][c] = 1 << 30;
+      end
+    end
+    for (int c = 0; c < N_CORES; c++) begin
+      for (int j = 0; j < ROWS; j++) l1_row[c][j] = '0;
+      cfg_core_threshold[c*16+:16] = 16'(20 + rnd() % 60);
+      cfg_core_reset[c*16+:16] = 16'(int'(rnd() % 20) - 10);
+      cfg_core_leak[c*4+:4] = 4'(rnd() % 6);
+      cfg_core_refractory[c*4+:4] = 4'(rnd() % 3);
+    end
+    cfg_l2_threshold = 16'd24;
+
+    // Reset with the path held
+    repeat (8) @(negedge clk);
+    rst_n <= 1'b1;
+    running = 1'b1;
+    run_ticks(2);
+
+    // A write while running is refused
+    hold_s = 1'b0;
+    run_ticks(1);
+    wt_access(1, 0, 1, 5, 56'h1234, err, rdata, status);
+    if (!err) fail("write accepted while the path runs");
+    hold_s = 1'b1;
+    run_ticks(1);
+
+    // Out-of-range rows and output neurons are refused
+    wt_access(1, 1, 0, N_CORES, 56'h1, err, rdata, status);
+    if (!err) fail("layer-2 row outside the layer accepted");
+
+    // Load both layers while held
+    $display("neural: loading weights at cycle %0d", cyc);
+    for (int j = 0; j < ROWS; j++) begin
+      for (int c = 0; c < N_CORES; c++) begin
+        data = random_row(N_SPK);
+        wt_access(1, 0, c, j, data, err, rdata, status);
+        if (err) fail("layer-1 write refused while held");
+        l1_row[c][j] = data;
+      end
+    end
+    for (int c = 0; c < N_CORES; c++) begin
+      for (int n = 0; n < N_OUT; n++) begin
+        data = random_row(256);
+        wt_access(1, 1, n, c, data, err, rdata, status);
+        if (err) fail("layer-2 write refused while held");
+        l2_row[n][c] = data;
+      end
+    end
+
+    // Read some rows back
+    for (int t = 0; t < 8; t++) begin
+      int c;
+      int j;
+      c = int'(rnd() % N_CORES);
+      j = int'(rnd() % ROWS);
+      wt_access(0, 0, c, j, '0, err, rdata, status);
+      if (err || rdata !== l1_row[c][j] || status !== 2'b00) fail("layer-1 read-back differs");
+      wt_access(0, 1, c, j % N_CORES, '0, err, rdata, status);
+      if (err || rdata !== l2_row[c][j%N_CORES] || status !== 2'b00)
+        fail("layer-2 read-back differs");
+    end
+    $display("neural: weights loaded at cycle %0d, %0d errors", cyc, errors);
+
+    // Normal running
+    hold_s  = 1'b0;
+    density = 30;
+    run_ticks(60);
+    $display("neural: normal run done at cycle %0d, %0d outputs checked, %0d output spikes", cyc,
+             nn_checked, nn_spike_count);
+
+    // Storm at the queue limit
+    $display("neural: storm at cycle %0d", cyc);
+    storm_inputs = 120;
+    density = 100;
+    run_ticks(30);
+    storm_inputs = 0;
+    density = 30;
+    run_ticks(10);
+    if (overflow_ticks < 20)
+      fail($sformatf("only %0d overflow ticks in the storm", overflow_ticks));
+
+    // Hold for a few ticks, then a flush
+    $display("neural: hold and flush at cycle %0d", cyc);
+    while ((cyc % 16) != 9) next_cycle();
+    hold_s = 1'b1;
+    run_ticks(5);
+    hold_s = 1'b0;
+    run_ticks(8);
+    while ((cyc % 16) != 12) next_cycle();
+    flush_s = 1'b1;
+    next_cycle();
+    flush_s = 1'b0;
+    run_ticks(8);
+
+    // Local reset of each unit in mid-traffic
+    for (int u = 0; u < 3; u++) begin
+      $display("neural: local reset of unit %0d at cycle %0d", u, cyc);
+      repeat (int'(rnd() % 16)) next_cycle();
+      lrst_left[u]   = 16;
+      settle_left[u] = 16 + `TK_SETTLE;
+      run_ticks(14);
+    end
+
+    // Single-bit upset in layer 1: outputs unchanged, row rewritten
+    $display("neural: weight upsets at cycle %0d", cyc);
+    a = int'(l1_corrected);
+    flip_l1(2, 17, 9);
+    run_ticks(4);
+    if (int'(l1_corrected) - a != 1) fail("layer-1 correction not counted once");
+
+    // Double-bit upset in layer 2, row 6 of output neuron 3
+    next_cycle();
+    a = cyc;
+    while (((a - 36 - 6) % 16) != 0) a++;
+    l2_excluded_from[3][6] = (a - 36 - 6) / 16;
+    flip_l2(3, 6, 1, 30);
+    run_ticks(6);
+    if (l2_uncorrectable != 1 || !l2_invalid[3] || fault_pulses != 1) begin
+      fail($sformatf(
+           "double upset: count %0d invalid %b faults %0d",
+           l2_uncorrectable,
+           l2_invalid,
+           fault_pulses
+           ));
+    end
+
+    // Rewrite the row while held
+    hold_s = 1'b1;
+    run_ticks(2);
+    data = random_row(256);
+    wt_access(1, 1, 3, 6, data, err, rdata, status);
+    l2_row[3][6] = data;
+    l2_excluded_until[3][6] = (last_ack_cycle - 36 - 6) / 16;
+    if ((last_ack_cycle - 36 - 6) % 16 != 0) fail("layer-2 write outside its slot");
+    run_ticks(2);
+    hold_s = 1'b0;
+    run_ticks(8);
+    if (l2_invalid != '0) fail("output neuron stays invalid after the rewrite");
+
+    run_ticks(4);
+    if (dut_drops != ref_drops)
+      fail($sformatf("drops counted %0d, expected %0d", dut_drops, ref_drops));
+    if (held_ticks_seen == 0 || nn_spike_count == 0) fail("no held tick or no output spike seen");
+    $display(
+        "neural: %0d layer-1 and %0d layer-2 ticks checked, %0d drops, %0d overflow ticks, %0d errors",
+        l1_checked, nn_checked, ref_drops, overflow_ticks, errors);
+    if (errors == 0) begin
+      $display("PASS neural");
+      $finish;
+    end else begin
+      $display("FAIL neural: %0d errors", errors);
+      $finish(1);
+    end
+  end
+
+endmodule

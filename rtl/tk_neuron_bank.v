@@ -1,0 +1,195 @@
+// Weight macro with SEC-DED and scrub write-back
+
+`include "tk_defs.vh"
+
+module tk_neuron_bank #(
+    parameter N_ROWS = `TK_BANK_ROWS
+) (
+    input clk,
+    input rst_n,
+    input local_rst_i,
+    input init_i,
+    input [`TK_TICK_W-1:0] slot_next_i,
+    input [`TK_TICK_W-1:0] dec_slot_i,
+    input host_go_i,
+    input [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] host_code_i,
+    output [`TK_ROW_DATA_W-1:0] data_o,
+    output single_o,
+    output double_o,
+    output row_marked_o,
+    output marked_o,
+    output corrected_o,
+    output new_mark_o
+);
+
+  localparam DW = `TK_ROW_DATA_W;
+  localparam CODE_W = `TK_ROW_DATA_W + `TK_ROW_CHECK_W;
+  localparam SW = `TK_TICK_W;
+  localparam AW = $clog2(`TK_MACRO_DEPTH);
+  localparam [AW-SW-1:0] BANK_SELECT = {(AW - SW) {1'b0}};
+
+  // Macro port registers
+  reg we_reg;
+  reg [SW-1:0] addr_reg;
+  reg [`TK_ROW_W-1:0] wdata_reg;
+  wire [`TK_ROW_W-1:0] ram_rdata;
+
+  tk_ram_sp #(
+      .DEPTH    (`TK_MACRO_DEPTH),
+      .WIDTH    (`TK_ROW_W),
+      .USE_MACRO(1)
+  ) u_ram (
+      .clk    (clk),
+      .en_i   (1'b1),
+      .we_i   (we_reg),
+      .addr_i ({BANK_SELECT, addr_reg}),
+      .wdata_i(wdata_reg),
+      .rdata_o(ram_rdata)
+  );
+
+  // Register the macro output before decoding
+  reg [CODE_W-1:0] read_reg;
+
+  always @(posedge clk) begin
+    read_reg <= ram_rdata[CODE_W-1:0];
+  end
+
+  // Correct the row
+  wire [DW-1:0] dec_data;
+  wire dec_single;
+  wire dec_double;
+
+  tk_secded_dec #(
+      .DATA_W(DW)
+  ) u_dec (
+      .code_i      (read_reg),
+      .data_o      (dec_data),
+      .single_err_o(dec_single),
+      .double_err_o(dec_double)
+  );
+
+  reg [DW-1:0] data_reg;
+  reg single_reg;
+  reg double_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      data_reg   <= {DW{1'b0}};
+      single_reg <= 1'b0;
+      double_reg <= 1'b0;
+    end else begin
+      data_reg   <= dec_data;
+      single_reg <= dec_single && !init_i;
+      double_reg <= dec_double && !init_i;
+    end
+  end
+
+  // Re-encode the corrected row for write-back
+  wire [CODE_W-1:0] fixed_code;
+  wire [CODE_W-1:0] zero_code;
+
+  tk_secded_enc #(
+      .DATA_W(DW)
+  ) u_enc_fixed (
+      .data_i(data_reg),
+      .code_o(fixed_code)
+  );
+
+  tk_secded_enc #(
+      .DATA_W(DW)
+  ) u_enc_zero (
+      .data_i({DW{1'b0}}),
+      .code_o(zero_code)
+  );
+
+  // Uncorrectable row marks
+  reg [`TK_BANK_ROWS-1:0] mark_reg;
+  wire dec_row_used = ({1'b0, dec_slot_i} < N_ROWS);
+  wire row_marked = mark_reg[dec_slot_i];
+  wire mark_set = double_reg && dec_row_used && !row_marked;
+
+  integer r;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_reg <= {`TK_BANK_ROWS{1'b0}};
+    end else begin
+      for (r = 0; r < `TK_BANK_ROWS; r = r + 1) begin
+        if (host_go_i && slot_next_i == r[SW-1:0]) begin
+          mark_reg[r] <= 1'b0;
+        end else if (mark_set && dec_slot_i == r[SW-1:0]) begin
+          mark_reg[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hold one corrected row for its slot in the next tick, unless the row is marked
+  reg scrub_valid_reg;
+  reg [SW-1:0] scrub_slot_reg;
+  reg [CODE_W-1:0] scrub_code_reg;
+  wire scrub_hit = scrub_valid_reg && (scrub_slot_reg == slot_next_i);
+  wire scrub_load = single_reg && !double_reg && !row_marked && (!scrub_valid_reg || scrub_hit);
+
+  always @(posedge clk) begin
+    if (!rst_n || local_rst_i) begin
+      scrub_valid_reg <= 1'b0;
+    end else if (scrub_load) begin
+      scrub_valid_reg <= 1'b1;
+    end else if (scrub_hit) begin
+      scrub_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scrub_load) begin
+      scrub_slot_reg <= dec_slot_i;
+      scrub_code_reg <= fixed_code;
+    end
+  end
+
+  // Drive the macro: init, host write, then write-back
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      we_reg <= 1'b0;
+      addr_reg <= {SW{1'b0}};
+      wdata_reg <= {`TK_ROW_W{1'b0}};
+    end else begin
+      we_reg   <= init_i || host_go_i || scrub_hit;
+      addr_reg <= slot_next_i;
+      if (init_i) begin
+        wdata_reg <= {1'b0, zero_code};
+      end else if (host_go_i) begin
+        wdata_reg <= {1'b0, host_code_i};
+      end else begin
+        wdata_reg <= {1'b0, scrub_code_reg};
+      end
+    end
+  end
+
+  // Event pulses for the counters
+  reg corrected_reg;
+  reg new_mark_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      corrected_reg <= 1'b0;
+      new_mark_reg  <= 1'b0;
+    end else begin
+      corrected_reg <= scrub_load;
+      new_mark_reg  <= mark_set;
+    end
+  end
+
+  // The stored word leaves its top bit zero
+  wire unused_top = ram_rdata[`TK_ROW_W-1];
+
+  assign data_o = data_reg;
+  assign single_o = single_reg;
+  assign double_o = double_reg;
+  assign row_marked_o = row_marked;
+  assign marked_o = |mark_reg;
+  assign corrected_o = corrected_reg;
+  assign new_mark_o = new_mark_reg;
+
+endmodule

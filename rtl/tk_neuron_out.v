@@ -1,0 +1,154 @@
+// Layer-2 output neuron
+
+`include "tk_defs.vh"
+
+module tk_neuron_out #(
+    parameter N_CORES = `TK_N_CORES,
+    parameter N_NPC   = `TK_N_NPC
+) (
+    input clk,
+    input rst_n,
+    input local_rst_i,
+    input init_i,
+    input [`TK_TICK_W-1:0] phase_i,
+    input clear_i,
+    input held_i,
+    input [N_CORES*N_NPC-1:0] l1_spikes_i,
+    input [`TK_MEMBRANE_W-1:0] cfg_threshold_i,
+    input [`TK_MEMBRANE_W-1:0] cfg_reset_i,
+    input [`TK_LEAK_W-1:0] cfg_leak_i,
+    input [`TK_REFR_W-1:0] cfg_refractory_i,
+    input host_go_i,
+    input [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] host_code_i,
+    output [`TK_ROW_DATA_W-1:0] rd_data_o,
+    output rd_single_o,
+    output rd_double_o,
+    output spike_o,
+    output invalid_o,
+    output uncorr_o,
+    output corrected_o,
+    output new_mark_o
+);
+
+  localparam WW = `TK_WEIGHT_W;
+  localparam SW = `TK_TICK_W;
+  localparam N_L1 = N_CORES * N_NPC;
+  localparam ACC_W = WW + $clog2(N_L1);
+  localparam ROW_SUM_W = WW + $clog2(N_NPC);
+
+  // Schedule: row r is read at phase 4 + r
+  localparam [SW-1:0] READ_OFFSET = 4;
+  localparam [SW-1:0] DEC_OFFSET = 7;
+  localparam [SW-1:0] PHASE_FIRST = 8;
+  localparam [SW-1:0] PHASE_CALC = 8;
+  localparam [SW-1:0] PHASE_UPDATE = 9;
+
+  wire [SW-1:0] slot_next = phase_i + 1'b1 - READ_OFFSET;
+  wire [SW-1:0] dec_slot = phase_i - DEC_OFFSET;
+  wire first = (phase_i == PHASE_FIRST);
+  wire calc = (phase_i == PHASE_CALC);
+  wire update = (phase_i == PHASE_UPDATE);
+
+  wire [`TK_ROW_DATA_W-1:0] bank_data;
+  wire bank_single;
+  wire bank_double;
+  wire bank_row_marked;
+
+  tk_neuron_bank #(
+      .N_ROWS(N_CORES)
+  ) u_bank (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .local_rst_i (local_rst_i),
+      .init_i      (init_i),
+      .slot_next_i (slot_next),
+      .dec_slot_i  (dec_slot),
+      .host_go_i   (host_go_i),
+      .host_code_i (host_code_i),
+      .data_o      (bank_data),
+      .single_o    (bank_single),
+      .double_o    (bank_double),
+      .row_marked_o(bank_row_marked),
+      .marked_o    (invalid_o),
+      .corrected_o (corrected_o),
+      .new_mark_o  (new_mark_o)
+  );
+
+  // Gate row r by the spikes of core r
+  wire row_used = ({1'b0, dec_slot} < N_CORES);
+  wire [N_NPC-1:0] core_spikes;
+  wire active = row_used && !bank_double && !bank_row_marked;
+
+  generate
+    if (N_CORES < (1 << SW)) begin : g_pad
+      wire [(1<<SW)*N_NPC-1:0] spikes_pad = {{((1 << SW) - N_CORES) * N_NPC{1'b0}}, l1_spikes_i};
+      assign core_spikes = spikes_pad[dec_slot*N_NPC+:N_NPC];
+    end else begin : g_full
+      assign core_spikes = l1_spikes_i[dec_slot*N_NPC+:N_NPC];
+    end
+  endgenerate
+
+  reg [N_NPC*WW-1:0] gated_reg;
+  integer i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gated_reg <= {N_NPC * WW{1'b0}};
+    end else begin
+      for (i = 0; i < N_NPC; i = i + 1) begin
+        gated_reg[i*WW+:WW] <= (active && core_spikes[i]) ?
+            bank_data[`TK_SRC_W+WW*i+:WW] : {WW{1'b0}};
+      end
+    end
+  end
+
+  // Sum the row and accumulate
+  reg [ROW_SUM_W-1:0] row_node[0:2*N_NPC-2];
+  wire [ROW_SUM_W-1:0] row_sum = row_node[0];
+
+  // Add as a balanced tree, leaves at N_NPC - 1 and up
+  always @* begin
+    for (i = 0; i < N_NPC; i = i + 1) begin
+      row_node[N_NPC-1+i] = {{(ROW_SUM_W - WW) {gated_reg[i*WW+WW-1]}}, gated_reg[i*WW+:WW]};
+    end
+    for (i = N_NPC - 2; i >= 0; i = i - 1) begin
+      row_node[i] = row_node[2*i+1] + row_node[2*i+2];
+    end
+  end
+
+  reg  [ACC_W-1:0] acc_reg;
+  wire [ACC_W-1:0] row_wide = {{(ACC_W - ROW_SUM_W) {row_sum[ROW_SUM_W-1]}}, row_sum};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_reg <= {ACC_W{1'b0}};
+    end else if (first) begin
+      acc_reg <= row_wide;
+    end else begin
+      acc_reg <= acc_reg + row_wide;
+    end
+  end
+
+  tk_neuron_update #(
+      .IN_W(ACC_W)
+  ) u_update (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear_i     (clear_i),
+      .calc_i      (calc),
+      .update_i    (update),
+      .held_i      (held_i),
+      .input_i     (acc_reg),
+      .leak_i      (cfg_leak_i),
+      .threshold_i (cfg_threshold_i),
+      .reset_i     (cfg_reset_i),
+      .refractory_i(cfg_refractory_i),
+      .spike_o     (spike_o)
+  );
+
+  assign rd_data_o = bank_data;
+  assign rd_single_o = bank_single;
+  assign rd_double_o = bank_double;
+  assign uncorr_o = bank_double && row_used;
+
+endmodule

@@ -1,0 +1,115 @@
+// Neuron membrane update
+
+`include "tk_defs.vh"
+
+module tk_neuron_update #(
+    parameter IN_W = 12
+) (
+    input clk,
+    input rst_n,
+    input clear_i,
+    input calc_i,
+    input update_i,
+    input held_i,
+    input [IN_W-1:0] input_i,
+    input [`TK_LEAK_W-1:0] leak_i,
+    input [`TK_MEMBRANE_W-1:0] threshold_i,
+    input [`TK_MEMBRANE_W-1:0] reset_i,
+    input [`TK_REFR_W-1:0] refractory_i,
+    output spike_o
+);
+
+  localparam MW = `TK_MEMBRANE_W;
+  localparam SUM_W = MW + 2;
+  localparam [MW-1:0] MEMBRANE_MAX = {1'b0, {(MW - 1) {1'b1}}};
+  localparam [MW-1:0] MEMBRANE_MIN = {1'b1, {(MW - 1) {1'b0}}};
+
+  reg [MW-1:0] membrane_reg;
+  reg [MW-1:0] membrane_next;
+  reg [`TK_REFR_W-1:0] refr_reg;
+  reg [`TK_REFR_W-1:0] refr_next;
+  reg spike_reg;
+  reg spike_next;
+  reg [MW-1:0] leaked_reg;
+  reg [SUM_W-1:0] sum_reg;
+
+  // Leak term v - (v >>> k), always within the membrane range
+  wire signed [MW-1:0] shifted = $signed(membrane_reg) >>> leak_i;
+  wire [MW-1:0] leaked = membrane_reg - shifted;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_i) begin
+      leaked_reg <= {MW{1'b0}};
+    end else begin
+      leaked_reg <= leaked;
+    end
+  end
+
+  // Add the tick input without overflow
+  wire [SUM_W-1:0] leaked_wide = {{(SUM_W - MW) {leaked_reg[MW-1]}}, leaked_reg};
+  wire [SUM_W-1:0] input_wide = {{(SUM_W - IN_W) {input_i[IN_W-1]}}, input_i};
+  wire [SUM_W-1:0] sum_next = (clear_i ? {SUM_W{1'b0}} : leaked_wide) + input_wide;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sum_reg <= {SUM_W{1'b0}};
+    end else if (calc_i) begin
+      sum_reg <= sum_next;
+    end
+  end
+
+  // Clamp to 16 bits
+  wire sum_high = !sum_reg[SUM_W-1] && (sum_reg[SUM_W-2:MW-1] != {(SUM_W - MW) {1'b0}});
+  wire sum_low = sum_reg[SUM_W-1] && (sum_reg[SUM_W-2:MW-1] != {(SUM_W - MW) {1'b1}});
+  wire [MW-1:0] clamped = sum_high ? MEMBRANE_MAX : (sum_low ? MEMBRANE_MIN : sum_reg[MW-1:0]);
+  wire fire = $signed(clamped) >= $signed(threshold_i);
+
+  // Select refractory, spike or integrate
+  always @* begin
+    membrane_next = membrane_reg;
+    refr_next = refr_reg;
+    spike_next = spike_reg;
+    if (update_i) begin
+      if (held_i) begin
+        membrane_next = {MW{1'b0}};
+        refr_next = {`TK_REFR_W{1'b0}};
+        spike_next = 1'b0;
+      end else if (refr_reg != {`TK_REFR_W{1'b0}}) begin
+        membrane_next = reset_i;
+        refr_next = refr_reg - 1'b1;
+        spike_next = 1'b0;
+      end else if (fire) begin
+        membrane_next = reset_i;
+        refr_next = refractory_i;
+        spike_next = 1'b1;
+      end else begin
+        membrane_next = clamped;
+        spike_next = 1'b0;
+      end
+    end
+  end
+
+  // Clear on hold, flush and local reset
+  always @(posedge clk) begin
+    if (!rst_n || clear_i) begin
+      membrane_reg <= {MW{1'b0}};
+      refr_reg <= {`TK_REFR_W{1'b0}};
+    end else begin
+      membrane_reg <= membrane_next;
+      refr_reg <= refr_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spike_reg <= 1'b0;
+    end else if (update_i && clear_i) begin
+      spike_reg <= 1'b0;
+    end else begin
+      spike_reg <= spike_next;
+    end
+  end
+
+  assign spike_o = spike_reg;
+
+endmodule

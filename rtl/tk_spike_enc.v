@@ -1,0 +1,221 @@
+// Spike encoder
+
+`include "tk_defs.vh"
+
+module tk_spike_enc #(
+    parameter N_SPK = 256
+) (
+    input clk,
+    input rst_n,
+    input local_rst_i,
+    input settle_i,
+    input [N_SPK-1:0] spike_in_i,
+    input [`TK_TIMEBASE_W-1:0] timebase_i,
+    input hold_i,
+    input flush_i,
+    output spk_valid_o,
+    output [N_SPK-1:0] spk_vec_o,
+    output spk_overflow_o,
+    output spk_held_o,
+    output [8:0] drop_count_o,
+    output heartbeat_o
+);
+
+  localparam DROP_W = 9;
+  localparam SW = `TK_TICK_W;
+  localparam PW = 2;
+  localparam GROUP = 16;
+  localparam N_GROUPS = 16;
+  localparam PAD_SPK = GROUP * N_GROUPS;
+  localparam integer BEFORE_LAST = `TK_TICK - 2;
+  localparam [SW-1:0] PHASE_BEFORE_LAST = BEFORE_LAST[SW-1:0];
+  localparam [PW:0] PEND_MAX = `TK_PEND_MAX;
+
+  // Last cycle of the tick, from the time base
+  reg last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_reg <= 1'b0;
+    end else begin
+      last_reg <= (timebase_i[SW-1:0] == PHASE_BEFORE_LAST);
+    end
+  end
+
+  // Detect rising edges
+  reg [N_SPK-1:0] prev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prev_reg <= {N_SPK{1'b0}};
+    end else begin
+      prev_reg <= spike_in_i;
+    end
+  end
+
+  wire [N_SPK-1:0] hit = spike_in_i & ~prev_reg;
+  wire quiet = hold_i || flush_i || local_rst_i;
+
+  // Pending counts, one spike per tick and at most three waiting
+  reg [PW*N_SPK-1:0] pend_reg;
+  reg [PW*N_SPK-1:0] pend_next;
+  reg [N_SPK-1:0] spike_now;
+  reg [N_SPK-1:0] drop_now;
+  reg [PW:0] level;
+  integer i;
+
+  always @* begin
+    for (i = 0; i < N_SPK; i = i + 1) begin
+      level = {1'b0, pend_reg[PW*i+:PW]} + {{PW{1'b0}}, hit[i]};
+      spike_now[i] = last_reg && (level != {(PW + 1) {1'b0}}) && !quiet;
+      level = level - {{PW{1'b0}}, spike_now[i]};
+      drop_now[i] = (level > PEND_MAX) && !quiet;
+      if (quiet) begin
+        pend_next[PW*i+:PW] = {PW{1'b0}};
+      end else if (drop_now[i]) begin
+        pend_next[PW*i+:PW] = PEND_MAX[PW-1:0];
+      end else begin
+        pend_next[PW*i+:PW] = level[PW-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_reg <= {PW * N_SPK{1'b0}};
+    end else begin
+      pend_reg <= pend_next;
+    end
+  end
+
+  // Tick flags
+  wire any_drop = |drop_now;
+  wire own_held = hold_i || local_rst_i || settle_i;
+  reg  overflow_run_reg;
+  reg  held_run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      overflow_run_reg <= 1'b0;
+      held_run_reg <= 1'b0;
+    end else if (last_reg) begin
+      overflow_run_reg <= 1'b0;
+      held_run_reg <= 1'b0;
+    end else begin
+      overflow_run_reg <= overflow_run_reg || any_drop;
+      held_run_reg <= held_run_reg || own_held;
+    end
+  end
+
+  // Hand S(k) over at cycle 16k + 16 and hold it for the tick
+  reg valid_reg;
+  reg [N_SPK-1:0] vec_reg;
+  reg overflow_reg;
+  reg held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= 1'b0;
+      vec_reg <= {N_SPK{1'b0}};
+      overflow_reg <= 1'b0;
+      held_reg <= 1'b0;
+    end else begin
+      valid_reg <= last_reg;
+      if (last_reg) begin
+        vec_reg <= spike_now;
+        overflow_reg <= overflow_run_reg || any_drop;
+        held_reg <= held_run_reg || own_held;
+      end
+    end
+  end
+
+  // Count drops over three cycles
+  reg [PAD_SPK-1:0] drop_reg;
+  reg [4:0] group_reg[0:N_GROUPS-1];
+  reg [DROP_W-1:0] drop_count_reg;
+  wire [PAD_SPK-1:0] drop_pad;
+
+  generate
+    if (N_SPK < PAD_SPK) begin : g_pad
+      assign drop_pad = {{(PAD_SPK - N_SPK) {1'b0}}, drop_now};
+    end else begin : g_full
+      assign drop_pad = drop_now;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_reg <= {PAD_SPK{1'b0}};
+    end else begin
+      drop_reg <= drop_pad;
+    end
+  end
+
+  reg [1:0] pair_sum[0:7];
+  reg [2:0] quad_sum[0:3];
+  reg [3:0] oct_sum[0:1];
+  reg [4:0] group_sum[0:N_GROUPS-1];
+  integer g;
+  integer j;
+
+  always @* begin
+    for (g = 0; g < N_GROUPS; g = g + 1) begin
+      for (j = 0; j < 8; j = j + 1) begin
+        pair_sum[j] = {1'b0, drop_reg[GROUP*g+2*j]} + {1'b0, drop_reg[GROUP*g+2*j+1]};
+      end
+      for (j = 0; j < 4; j = j + 1) begin
+        quad_sum[j] = {1'b0, pair_sum[2*j]} + {1'b0, pair_sum[2*j+1]};
+      end
+      for (j = 0; j < 2; j = j + 1) begin
+        oct_sum[j] = {1'b0, quad_sum[2*j]} + {1'b0, quad_sum[2*j+1]};
+      end
+      group_sum[g] = {1'b0, oct_sum[0]} + {1'b0, oct_sum[1]};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (g = 0; g < N_GROUPS; g = g + 1) begin
+      if (!rst_n) begin
+        group_reg[g] <= 5'd0;
+      end else begin
+        group_reg[g] <= group_sum[g];
+      end
+    end
+  end
+
+  reg [5:0] group_pair[0:7];
+  reg [6:0] group_quad[0:3];
+  reg [7:0] group_oct[0:1];
+  reg [DROP_W-1:0] total;
+
+  always @* begin
+    for (j = 0; j < 8; j = j + 1) begin
+      group_pair[j] = {1'b0, group_reg[2*j]} + {1'b0, group_reg[2*j+1]};
+    end
+    for (j = 0; j < 4; j = j + 1) begin
+      group_quad[j] = {1'b0, group_pair[2*j]} + {1'b0, group_pair[2*j+1]};
+    end
+    for (j = 0; j < 2; j = j + 1) begin
+      group_oct[j] = {1'b0, group_quad[2*j]} + {1'b0, group_quad[2*j+1]};
+    end
+    total = {1'b0, group_oct[0]} + {1'b0, group_oct[1]};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_count_reg <= {DROP_W{1'b0}};
+    end else begin
+      drop_count_reg <= total;
+    end
+  end
+
+  wire unused_timebase = &{1'b0, timebase_i[`TK_TIMEBASE_W-1:SW]};
+
+  assign spk_valid_o = valid_reg;
+  assign spk_vec_o = vec_reg;
+  assign spk_overflow_o = overflow_reg;
+  assign spk_held_o = held_reg;
+  assign drop_count_o = drop_count_reg;
+  assign heartbeat_o = valid_reg;
+
+endmodule

@@ -1,0 +1,156 @@
+// Host weight access port
+
+`include "tk_defs.vh"
+
+module tk_weight_port #(
+    parameter LAYER = 0,
+    parameter N_IDX = 16,
+    parameter N_ROWS = 64,
+    parameter SLOT_LSB = 2,
+    parameter WRITE_PHASE = 0,
+    parameter READ_PHASE = 3
+) (
+    input clk,
+    input rst_n,
+    input local_rst_i,
+    input hold_i,
+    input [`TK_TICK_W-1:0] phase_i,
+    input wt_req_i,
+    input wt_write_i,
+    input [`TK_WADDR_IDX_W+`TK_WADDR_ROW_W:0] wt_addr_i,
+    input [`TK_ROW_DATA_W-1:0] wt_wdata_i,
+    output wt_ack_o,
+    output wt_err_o,
+    output [`TK_ROW_DATA_W-1:0] wt_rdata_o,
+    output [1:0] wt_status_o,
+    output host_go_o,
+    output [`TK_WADDR_IDX_W-1:0] host_idx_o,
+    output [`TK_WADDR_ROW_W-1:0] host_row_o,
+    output [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] host_code_o,
+    input [`TK_ROW_DATA_W-1:0] rd_data_i,
+    input rd_single_i,
+    input rd_double_i
+);
+
+  localparam ADDR_W = `TK_WADDR_IDX_W + `TK_WADDR_ROW_W + 1;
+  localparam CODE_W = `TK_ROW_DATA_W + `TK_ROW_CHECK_W;
+  localparam DW = `TK_ROW_DATA_W;
+  localparam SW = `TK_TICK_W;
+  localparam IW = `TK_WADDR_IDX_W;
+  localparam RW = `TK_WADDR_ROW_W;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_CHECK = 3'd1;
+  localparam [2:0] ST_WRITE = 3'd2;
+  localparam [2:0] ST_READ = 3'd3;
+  localparam [2:0] ST_ACK = 3'd4;
+  localparam [2:0] ST_RELEASE = 3'd5;
+
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+  reg write_reg;
+  reg held_reg;
+  reg [IW-1:0] idx_reg;
+  reg [RW-1:0] row_reg;
+  reg [DW-1:0] wdata_reg;
+  reg [CODE_W-1:0] code_reg;
+  reg err_reg;
+  reg [DW-1:0] rdata_reg;
+  reg [1:0] status_reg;
+
+  // Slot of the addressed row and its phases
+  wire [SW-1:0] row_slot = row_reg[SLOT_LSB+:SW];
+  wire [SW-1:0] go_phase = row_slot + WRITE_PHASE[SW-1:0] - 1'b1;
+  wire [SW-1:0] capture_phase = row_slot + READ_PHASE[SW-1:0];
+  wire addressed = wt_req_i && (wt_addr_i[ADDR_W-1] == LAYER[0]);
+  wire bad_target = ({1'b0, idx_reg} >= N_IDX) || ({1'b0, row_reg} >= N_ROWS);
+  wire go = (state_reg == ST_WRITE) && (phase_i == go_phase);
+  wire capture = (state_reg == ST_READ) && (phase_i == capture_phase);
+
+  wire [CODE_W-1:0] code;
+
+  tk_secded_enc #(
+      .DATA_W(DW)
+  ) u_enc (
+      .data_i(wdata_reg),
+      .code_o(code)
+  );
+
+  // Request sequence; the cycle after the acknowledge ignores the request, which may still be high
+  always @* begin
+    state_next = state_reg;
+    case (state_reg)
+      ST_IDLE: if (addressed) state_next = ST_CHECK;
+      ST_CHECK: begin
+        if (bad_target || (write_reg && !held_reg)) begin
+          state_next = ST_ACK;
+        end else if (write_reg) begin
+          state_next = ST_WRITE;
+        end else begin
+          state_next = ST_READ;
+        end
+      end
+      ST_WRITE: if (go) state_next = ST_ACK;
+      ST_READ: if (capture) state_next = ST_ACK;
+      ST_ACK: state_next = ST_RELEASE;
+      ST_RELEASE: state_next = ST_IDLE;
+      default: state_next = ST_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || local_rst_i) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      state_reg <= state_next;
+    end
+  end
+
+  // Capture the request
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_reg <= 1'b0;
+      held_reg  <= 1'b0;
+      idx_reg   <= {IW{1'b0}};
+      row_reg   <= {RW{1'b0}};
+      wdata_reg <= {DW{1'b0}};
+    end else if (state_reg == ST_IDLE && addressed) begin
+      write_reg <= wt_write_i;
+      held_reg  <= hold_i;
+      idx_reg   <= wt_addr_i[RW+:IW];
+      row_reg   <= wt_addr_i[RW-1:0];
+      wdata_reg <= wt_wdata_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_reg <= {CODE_W{1'b0}};
+      err_reg  <= 1'b0;
+    end else if (state_reg == ST_CHECK) begin
+      code_reg <= code;
+      err_reg  <= bad_target || (write_reg && !held_reg);
+    end
+  end
+
+  // Read data as corrected in the compute slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_reg  <= {DW{1'b0}};
+      status_reg <= 2'b00;
+    end else if (capture) begin
+      rdata_reg  <= rd_data_i;
+      status_reg <= {rd_double_i, rd_single_i && !rd_double_i};
+    end
+  end
+
+  assign wt_ack_o = (state_reg == ST_ACK);
+  assign wt_err_o = (state_reg == ST_ACK) && err_reg;
+  assign wt_rdata_o = rdata_reg;
+  assign wt_status_o = status_reg;
+  assign host_go_o = go;
+  assign host_idx_o = idx_reg;
+  assign host_row_o = row_reg;
+  assign host_code_o = code_reg;
+
+endmodule
