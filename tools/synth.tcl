@@ -177,9 +177,11 @@ while {[gets $handle line] >= 0} {
         continue
     }
     incr endpoints
-    set unit [lindex [split $pin ./] 0]
-    if {[regexp {^(\S+)\[} $unit -> port]} {
-        set unit $port
+    if {[string first / $pin] < 0} {
+        set unit ports
+    } else {
+        set unit [lindex [split $pin ./] 0]
+        regexp {^([^\[]+)\[} $unit -> unit
     }
     incr unit_count($unit)
     if {$slack < 0} {
@@ -199,9 +201,10 @@ set handle [open $out_dir/units.rpt w]
 set unit_lines {}
 foreach unit [lsort [array names unit_worst]] {
     lassign $unit_worst($unit) slack pin from
-    set target [get_pins -hierarchical $pin]
-    if {[llength $target] == 0} {
+    if {$unit eq "ports"} {
         set target [get_ports $pin]
+    } else {
+        set target [get_pins -hierarchical $pin]
     }
     report_checks -to $target > $out_dir/path.tmp
     set path_handle [open $out_dir/path.tmp r]

@@ -64,3 +64,12 @@ synth:
 	$(GATESYN) tools/synth.tcl $(SYN_OUT) $(SYN_SDC) $(IHP_TECH_LEF) $(RTL_F) \
 		$(SYN_MACRO_COUNTS) $(IHP_SLOW_LIB) $(SRAM_SLOW_LIBS) 2>&1 | tee $(SYN_OUT)/synth.log; \
 		test $${PIPESTATUS[0]} -eq 0
+
+# Refuse to run when a team tool is missing
+.PHONY: check-tools
+check-tools:
+	@for tool in $(GATESYN) $(POPPY); do \
+		command -v $$tool >/dev/null || { echo "tools: $$tool is missing"; exit 1; }; \
+	done
+	@$(GATESYN) --version
+	@$(POPPY) --version
