@@ -586,7 +586,20 @@ changes only in a commit sequence.
 
 The effective mask of a readout is set when its override is FORCE_OFF, or its
 override is AUTO and its active auto-mask bit is set. A FORCE_ON readout is
-never masked.
+never masked, and a readout whose override becomes FORCE_ON has its staged bit
+cleared at its next visit.
+
+The results of a visit at cycle v (flags, staged bit, HM_STATUS count and log
+entry) take effect at cycle v + 3. The visit uses the override and HM_CTRL of
+cycle v and the thresholds and HM_STUCK of cycle v + 2. After a reset of the
+monitor that ends at cycle s, pulses count from s, the first visit is at
+s + 1, counts and high times start at 0, the sweep in which s falls is sweep 0,
+and the first visit never counts as a high sweep. HM_STATUS reads wait until
+cycle s + 259. The high time saturates at 0xFFFF00 and the pre-counters at 255
+pulses per sweep. ``mask_request`` is raised at the end of a sweep in which the
+staged and active masks differ, and the copy step of the commit sequence clears
+it. A local reset of the monitor keeps the active and staged masks, and clears
+the request, the log and its dropped count.
 
 Watchdog and faults
 ~~~~~~~~~~~~~~~~~~~
@@ -615,11 +628,18 @@ ID   Unit         What a local reset clears
 A local reset never touches a counter, the time tag, or the active
 configuration.
 
+With the last heartbeat of unit u at cycle b and its timeout T, the unit is in
+local reset from b + T + 1 for 16 cycles, settles until b + T + 144, and its
+timer restarts at b + T + 145.
+
 The fault log is a 32-entry FIFO of time tag, unit and cause. A fault that
 finds it full is dropped and counted. A push and a pop in one cycle both take
-effect. Faults raised in one cycle are logged one per cycle, in a free order,
-each with the time tag of the cycle it is written. ``fault_irq_o`` is high while
-IRQ_EN is set and the log holds an entry.
+effect. Faults raised in one cycle are logged one per cycle, each with the time
+tag of the cycle it is written, in this order: watchdog units 0 to 9, CFG_ECC,
+CFG_CRC, WEIGHT_ECC of layer 1, WEIGHT_ECC of layer 2 and SAFE_MODE. A fault
+raised while an earlier fault of the same source still waits is dropped and
+counted. Both dropped counts saturate at 0xFFFF, and WD_RESETS wraps.
+``fault_irq_o`` is high while IRQ_EN is set and the log holds an entry.
 
 =====  ==============  =======================================================
 Cause  Name            Raised by
@@ -633,7 +653,9 @@ Cause  Name            Raised by
 
 The block enters safe mode on WD_LIMIT local resets within one WD_WINDOW period
 (a free-running timer of that many cycles, WD_LIMIT 0 disables this), on a
-CFG_ECC fault or on a CFG_CRC fault. Safe mode loads the built-in set, which is
+CFG_ECC fault or on a CFG_CRC fault. A reset is counted in the period that
+contains the cycle before its first reset cycle, and the count restarts after
+each safe-mode request. SAFE_MODE is logged when safe mode is entered. Safe mode loads the built-in set, which is
 the reset value of every field except the ground overrides, which keep their
 active values. Only a host commit that passes its check leaves safe mode.
 

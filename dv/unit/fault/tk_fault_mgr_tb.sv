@@ -1,0 +1,521 @@
+// Watchdog and fault manager unit test
+
+`timescale 1ns / 1ps
+
+module tk_fault_mgr_tb;
+
+  localparam int NU = 10;
+  localparam int N_SRC = NU + 5;
+  localparam int RESET_CYCLES = 16;
+  localparam int SETTLE_CYCLES = 128;
+  localparam int DEPTH = 32;
+  localparam longint MAX_CYCLES = 200000;
+
+  localparam int MODE_RUN = 0;
+  localparam int MODE_RESET = 1;
+  localparam int MODE_SETTLE = 2;
+
+  // DUT ports
+  logic clk;
+  logic rst_n = 1'b0;
+  logic [NU-1:0] heartbeat = '0;
+  logic [47:0] time_tag = '0;
+  logic [NU*16-1:0] cfg_timeout = '0;
+  logic [3:0] cfg_limit = 4'd0;
+  logic [23:0] cfg_window = 24'd0;
+  logic irq_enable = 1'b0;
+  logic cfg_ecc_fault = 1'b0;
+  logic cfg_crc_fault = 1'b0;
+  logic l1_ecc_fault = 1'b0;
+  logic l2_ecc_fault = 1'b0;
+  logic safe_mode = 1'b0;
+  logic pop = 1'b0;
+  wire [NU-1:0] unit_rst;
+  wire [NU-1:0] unit_settle;
+  wire front_inhibit;
+  wire safe_request;
+  wire fault_valid;
+  wire [3:0] fault_unit;
+  wire [3:0] fault_cause;
+  wire [47:0] fault_time;
+  wire [5:0] fault_level;
+  wire [15:0] fault_overflow;
+  wire [15:0] reset_count;
+  wire fault_irq;
+
+  tk_fault_mgr u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .heartbeat_i     (heartbeat),
+      .time_tag_i      (time_tag),
+      .cfg_timeout_i   (cfg_timeout),
+      .cfg_limit_i     (cfg_limit),
+      .cfg_window_i    (cfg_window),
+      .irq_enable_i    (irq_enable),
+      .cfg_ecc_fault_i (cfg_ecc_fault),
+      .cfg_crc_fault_i (cfg_crc_fault),
+      .l1_ecc_fault_i  (l1_ecc_fault),
+      .l2_ecc_fault_i  (l2_ecc_fault),
+      .safe_mode_i     (safe_mode),
+      .pop_i           (pop),
+      .unit_rst_o      (unit_rst),
+      .unit_settle_o   (unit_settle),
+      .front_inhibit_o (front_inhibit),
+      .safe_request_o  (safe_request),
+      .fault_valid_o   (fault_valid),
+      .fault_unit_o    (fault_unit),
+      .fault_cause_o   (fault_cause),
+      .fault_time_o    (fault_time),
+      .fault_level_o   (fault_level),
+      .fault_overflow_o(fault_overflow),
+      .reset_count_o   (reset_count),
+      .fault_irq_o     (fault_irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Reference model
+  typedef struct {
+    int unit;
+    int cause;
+    longint tag;
+  } entry_t;
+
+  int m_mode[NU];
+  int m_count[NU];
+  bit m_pending[N_SRC];
+  bit m_safe_seen;
+  int m_timer;
+  int m_safe_count;
+  int m_resets;
+  int m_drops;
+  bit m_request;
+  entry_t m_log[$];
+
+  longint cycle;
+  longint total_cycles;
+  int errors;
+  string first_error;
+
+  // Stimulus state
+  int beat_period[NU];
+  bit silent[NU];
+  longint last_beat[NU];
+  int pop_permille;
+  int fault_permille;
+  int entries_checked;
+  int upsets_done;
+
+  function automatic int timeout_of(int u);
+    return int'(cfg_timeout[16*u+:16]);
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors == 1) first_error = msg;
+    if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic model_reset();
+    for (int u = 0; u < NU; u++) begin
+      m_mode[u]  = MODE_RUN;
+      m_count[u] = 0;
+    end
+    for (int s = 0; s < N_SRC; s++) m_pending[s] = 0;
+    m_safe_seen = 0;
+    m_timer = 0;
+    m_safe_count = 0;
+    m_resets = 0;
+    m_drops = 0;
+    m_request = 0;
+    m_log.delete();
+  endtask
+
+  // Source to unit and cause, in the logging order
+  function automatic entry_t source_entry(int s);
+    entry_t e;
+    e.tag = longint'(time_tag);
+    if (s < NU) begin
+      e.unit  = s;
+      e.cause = 1;
+    end else if (s == NU) begin
+      e.unit  = 8;
+      e.cause = 2;
+    end else if (s == NU + 1) begin
+      e.unit  = 8;
+      e.cause = 3;
+    end else if (s == NU + 2) begin
+      e.unit  = 5;
+      e.cause = 4;
+    end else if (s == NU + 3) begin
+      e.unit  = 6;
+      e.cause = 4;
+    end else begin
+      e.unit  = 15;
+      e.cause = 5;
+    end
+    return e;
+  endfunction
+
+  // Advance the model over one cycle with the inputs of that cycle
+  task automatic model_step();
+    bit timeout[NU];
+    bit raise[N_SRC];
+    int starts;
+    int grant;
+    int sum;
+    bit hit;
+    if (!rst_n) begin
+      model_reset();
+      return;
+    end
+
+    // Watchdogs
+    starts = 0;
+    for (int u = 0; u < NU; u++) begin
+      timeout[u] = 0;
+      case (m_mode[u])
+        MODE_RUN: begin
+          if (heartbeat[u]) m_count[u] = 0;
+          else if (m_count[u] + 1 >= timeout_of(u)) begin
+            timeout[u] = 1;
+            m_mode[u]  = MODE_RESET;
+            m_count[u] = 0;
+            starts++;
+          end else m_count[u]++;
+        end
+        MODE_RESET: begin
+          if (m_count[u] == RESET_CYCLES - 1) begin
+            m_mode[u]  = MODE_SETTLE;
+            m_count[u] = 0;
+          end else m_count[u]++;
+        end
+        default: begin
+          if (m_count[u] == SETTLE_CYCLES - 1) begin
+            m_mode[u]  = MODE_RUN;
+            m_count[u] = 0;
+          end else m_count[u]++;
+        end
+      endcase
+    end
+
+    // Fault sources
+    for (int u = 0; u < NU; u++) raise[u] = timeout[u];
+    raise[NU] = cfg_ecc_fault;
+    raise[NU+1] = cfg_crc_fault;
+    raise[NU+2] = l1_ecc_fault;
+    raise[NU+3] = l2_ecc_fault;
+    raise[NU+4] = safe_mode && !m_safe_seen;
+    m_safe_seen = safe_mode;
+
+    // Log one pending fault per cycle
+    grant = -1;
+    for (int s = N_SRC - 1; s >= 0; s--) if (m_pending[s]) grant = s;
+    if (pop && m_log.size() > 0) void'(m_log.pop_front());
+    if (grant >= 0) begin
+      if (m_log.size() < DEPTH) m_log.push_back(source_entry(grant));
+      else m_drops++;
+      m_pending[grant] = 0;
+    end
+    for (int s = 0; s < N_SRC; s++) begin
+      if (raise[s] && m_pending[s]) m_drops++;
+      if (raise[s]) m_pending[s] = 1;
+    end
+    if (m_drops > 65535) m_drops = 65535;
+
+    // Resets per window period and the safe request
+    sum = ((m_timer == 0) ? 0 : m_safe_count) + starts;
+    hit = cfg_limit != 0 && sum >= int'(cfg_limit);
+    m_safe_count = (hit || cfg_limit == 0) ? 0 : sum;
+    m_request = hit || cfg_ecc_fault || cfg_crc_fault;
+    m_timer = (m_timer + 1 >= int'(cfg_window)) ? 0 : m_timer + 1;
+    m_resets = (m_resets + starts) % 65536;
+  endtask
+
+  task automatic check_outputs();
+    bit inhibit;
+    if (!rst_n) return;
+    for (int u = 0; u < NU; u++) begin
+      if (unit_rst[u] !== (m_mode[u] == MODE_RESET))
+        fail($sformatf("unit_rst[%0d] %b, model mode %0d", u, unit_rst[u], m_mode[u]));
+      if (unit_settle[u] !== (m_mode[u] != MODE_RUN))
+        fail($sformatf("unit_settle[%0d] %b, model mode %0d", u, unit_settle[u], m_mode[u]));
+    end
+    inhibit = m_mode[0] != MODE_RUN || m_mode[1] != MODE_RUN || m_mode[3] != MODE_RUN ||
+        m_mode[7] != MODE_RUN;
+    if (front_inhibit !== inhibit)
+      fail($sformatf("front_inhibit %b, model %b", front_inhibit, inhibit));
+    if (safe_request !== m_request)
+      fail($sformatf("safe_request %b, model %b", safe_request, m_request));
+    if (int'(reset_count) != m_resets)
+      fail($sformatf("reset_count %0d, model %0d", reset_count, m_resets));
+    if (int'(fault_overflow) != m_drops)
+      fail($sformatf("fault_overflow %0d, model %0d", fault_overflow, m_drops));
+    if (int'(fault_level) != m_log.size())
+      fail($sformatf("fault_level %0d, model %0d", fault_level, m_log.size()));
+    if (fault_valid !== (m_log.size() > 0)) fail("fault_valid disagrees with the model");
+    if (fault_irq !== (irq_enable && m_log.size() > 0))
+      fail($sformatf("fault_irq %b, model %b", fault_irq, irq_enable && m_log.size() > 0));
+    if (m_log.size() > 0) begin
+      if (int'(fault_unit) != m_log[0].unit || int'(fault_cause) != m_log[0].cause ||
+          fault_time !== 48'(m_log[0].tag))
+        fail($sformatf(
+             "head unit %0d cause %0d time %0d, model unit %0d cause %0d time %0d",
+             fault_unit,
+             fault_cause,
+             fault_time,
+             m_log[0].unit,
+             m_log[0].cause,
+             m_log[0].tag
+             ));
+      if (pop) entries_checked++;
+    end
+  endtask
+
+  // Heartbeats from every unit that is not silenced
+  task automatic drive_heartbeats();
+    for (int u = 0; u < NU; u++) begin
+      heartbeat[u] = !silent[u] && ((cycle % longint'(beat_period[u])) == longint'(u % beat_period[u]));
+      if (heartbeat[u]) last_beat[u] = cycle;
+    end
+  endtask
+
+  task automatic drive_faults();
+    cfg_ecc_fault = ($urandom % 100000) < fault_permille / 20;
+    cfg_crc_fault = ($urandom % 100000) < fault_permille / 20;
+    l1_ecc_fault  = ($urandom % 1000) < fault_permille;
+    l2_ecc_fault  = ($urandom % 1000) < fault_permille;
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    model_step();
+    if (rst_n) cycle++;
+    total_cycles++;
+    if (total_cycles > MAX_CYCLES) begin
+      $display("FAIL %s: cycle watchdog expired", test_name);
+      $finish;
+    end
+    @(negedge clk);
+    time_tag = 48'h0ABC_0000_0000 + 48'(cycle * 7);
+    drive_heartbeats();
+    drive_faults();
+    pop = ($urandom % 1000) < pop_permille;
+    #1;
+    check_outputs();
+  endtask
+
+  task automatic run(int n);
+    repeat (n) step();
+  endtask
+
+  // Flip one bit of one copy of a watchdog triplet
+  task automatic upset();
+    int u;
+    int b;
+    int c;
+    u = $urandom % (NU + 1);
+    c = $urandom % 3;
+    if (u == NU) begin
+      b = $urandom % $bits(u_dut.u_state.copy0_reg);
+      case (c)
+        0: u_dut.u_state.copy0_reg[b] = ~u_dut.u_state.copy0_reg[b];
+        1: u_dut.u_state.copy1_reg[b] = ~u_dut.u_state.copy1_reg[b];
+        default: u_dut.u_state.copy2_reg[b] = ~u_dut.u_state.copy2_reg[b];
+      endcase
+    end else begin
+      b = $urandom % 18;
+      case (u)
+        0:
+        u_dut.g_watch[0].u_watch.u_state.copy0_reg[b] = ~u_dut.g_watch[0].u_watch.u_state.copy0_reg[b];
+        1:
+        u_dut.g_watch[1].u_watch.u_state.copy1_reg[b] = ~u_dut.g_watch[1].u_watch.u_state.copy1_reg[b];
+        2:
+        u_dut.g_watch[2].u_watch.u_state.copy2_reg[b] = ~u_dut.g_watch[2].u_watch.u_state.copy2_reg[b];
+        3:
+        u_dut.g_watch[3].u_watch.u_state.copy0_reg[b] = ~u_dut.g_watch[3].u_watch.u_state.copy0_reg[b];
+        4:
+        u_dut.g_watch[4].u_watch.u_state.copy1_reg[b] = ~u_dut.g_watch[4].u_watch.u_state.copy1_reg[b];
+        5:
+        u_dut.g_watch[5].u_watch.u_state.copy2_reg[b] = ~u_dut.g_watch[5].u_watch.u_state.copy2_reg[b];
+        6:
+        u_dut.g_watch[6].u_watch.u_state.copy0_reg[b] = ~u_dut.g_watch[6].u_watch.u_state.copy0_reg[b];
+        7:
+        u_dut.g_watch[7].u_watch.u_state.copy1_reg[b] = ~u_dut.g_watch[7].u_watch.u_state.copy1_reg[b];
+        8:
+        u_dut.g_watch[8].u_watch.u_state.copy2_reg[b] = ~u_dut.g_watch[8].u_watch.u_state.copy2_reg[b];
+        default:
+        u_dut.g_watch[9].u_watch.u_state.copy0_reg[b] = ~u_dut.g_watch[9].u_watch.u_state.copy0_reg[b];
+      endcase
+    end
+    upsets_done++;
+  endtask
+
+  int seed;
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("name=%s", test_name)) test_name = "tk_fault_mgr";
+    void'($urandom(seed));
+    $display("tk_fault_mgr: seed %0d", seed);
+    errors = 0;
+    cycle = 0;
+    total_cycles = 0;
+    pop_permille = 0;
+    fault_permille = 0;
+    for (int u = 0; u < NU; u++) begin
+      beat_period[u] = 1 + ($urandom % 64);
+      silent[u] = 0;
+      last_beat[u] = 0;
+      cfg_timeout[16*u+:16] = 16'(200 + 10 * u);
+    end
+    cfg_limit  = 4'd3;
+    cfg_window = 24'd100000;
+    irq_enable = 1'b1;
+    model_reset();
+
+    // Reset from random state
+    rst_n = 1'b0;
+    run(6);
+    rst_n = 1'b1;
+
+    $display("phase 1: every unit beats, nothing is reset");
+    run(2000);
+    if (unit_settle != '0 || fault_valid) fail("a live unit was reset");
+
+    $display("phase 2: unit 3 stops beating");
+    begin
+      longint stop_cycle;
+      longint rst_start;
+      int rst_len;
+      int settle_len;
+      silent[3] = 1;
+      run(1);
+      stop_cycle = last_beat[3];
+      rst_start = -1;
+      rst_len = 0;
+      settle_len = 0;
+      for (int k = 0; k < 700; k++) begin
+        step();
+        if (unit_rst[3] && rst_start < 0) rst_start = cycle;
+        if (unit_rst[3]) rst_len++;
+        if (unit_settle[3]) settle_len++;
+        if (k == 400) silent[3] = 0;
+        if ((unit_settle & ~(10'b1 << 3)) != '0) fail("another unit was reset");
+      end
+      $display("  last beat %0d, reset from %0d for %0d cycles, settle %0d cycles", stop_cycle,
+               rst_start, rst_len, settle_len);
+      if (rst_start != stop_cycle + longint'(timeout_of(3)) + 1)
+        fail("local reset started at the wrong cycle");
+      if (rst_len != RESET_CYCLES) fail("local reset is not 16 cycles");
+      if (settle_len != RESET_CYCLES + SETTLE_CYCLES) fail("settle does not cover reset plus 128");
+      if (fault_level != 1 || fault_unit != 3 || fault_cause != 1)
+        fail("expected exactly one WATCHDOG entry of unit 3");
+      if (reset_count != 1) fail("reset_count is not 1");
+      if (!fault_irq) fail("fault_irq_o low with an entry and IRQ_EN set");
+      pop_permille = 1000;
+      run(2);
+      pop_permille = 0;
+      if (fault_valid || fault_irq) fail("log not empty after the pop");
+    end
+
+    $display("phase 3: unit 5 stays silent, the third reset of the period requests safe mode");
+    begin
+      int requests;
+      int resets_at_request;
+      requests  = 0;
+      silent[5] = 1;
+      for (int k = 0; k < 4 * (timeout_of(5) + 145) && requests == 0; k++) begin
+        step();
+        if (safe_request) begin
+          requests++;
+          resets_at_request = int'(reset_count);
+        end
+      end
+      silent[5] = 0;
+      $display("  safe request after %0d resets in the window period", resets_at_request);
+      if (requests != 1 || resets_at_request != 3)
+        fail("safe mode not requested at the third reset");
+      run(300);
+      pop_permille = 1000;
+      run(10);
+      pop_permille = 0;
+    end
+
+    $display("phase 4: configuration faults and safe-mode entry");
+    begin
+      cfg_ecc_fault = 1'b1;
+      @(posedge clk);
+      model_step();
+      cycle++;
+      total_cycles++;
+      @(negedge clk);
+      time_tag = 48'h0ABC_0000_0000 + 48'(cycle * 7);
+      cfg_ecc_fault = 1'b0;
+      drive_heartbeats();
+      #1;
+      check_outputs();
+      if (!safe_request) fail("no safe request after CFG_ECC");
+      safe_mode = 1'b1;
+      run(5);
+      safe_mode = 1'b0;
+      run(5);
+      if (fault_level != 2) fail("expected CFG_ECC and SAFE_MODE entries");
+      pop_permille = 1000;
+      run(4);
+      pop_permille = 0;
+    end
+
+    $display("phase 5: fill the log, overflow, push and pop on a full log");
+    fault_permille = 300;
+    run(150);
+    $display("  log holds %0d, dropped %0d", fault_level, fault_overflow);
+    if (int'(fault_level) != DEPTH || fault_overflow == 0) fail("log did not fill and overflow");
+    // Pop at about the push rate, so pushes and pops meet on a full log
+    pop_permille = 350;
+    run(300);
+    pop_permille   = 0;
+    fault_permille = 0;
+    run(20);
+    pop_permille = 1000;
+    run(40);
+
+    $display("phase 6: random silences, faults, pops, window periods and upsets");
+    cfg_window = 24'd1500;
+    cfg_limit = 4'd2;
+    pop_permille = 200;
+    fault_permille = 5;
+    for (int k = 0; k < 200; k++) begin
+      if (($urandom % 4) == 0) silent[$urandom%NU] = 1;
+      for (int u = 0; u < NU; u++) if (silent[u] && ($urandom % 3) == 0) silent[u] = 0;
+      if (($urandom % 8) == 0) irq_enable = ~irq_enable;
+      if (($urandom % 10) == 0) safe_mode = ~safe_mode;
+      if (($urandom % 20) == 0) cfg_limit = 4'($urandom % 5);
+      if (($urandom % 2) == 0) upset();
+      run(100 + ($urandom % 400));
+    end
+
+    $display("phase 7: global reset in mid-traffic");
+    rst_n = 1'b0;
+    run(5);
+    rst_n = 1'b1;
+    cycle = 0;
+    run(3000);
+
+    $display("checked %0d popped entries, %0d upsets, %0d resets in the last run, %0d cycles",
+             entries_checked, upsets_done, reset_count, total_cycles);
+    if (entries_checked < 100) fail("too few log entries checked");
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+    $finish;
+  end
+
+  final begin
+    if (errors != 0) $fatal(1);
+  end
+
+endmodule

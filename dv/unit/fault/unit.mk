@@ -1,0 +1,35 @@
+# Watchdog and fault manager unit tests
+
+BUILD ?= build
+VERILATOR ?= verilator
+
+FAULT_TESTS := fault_mgr fault_mgr_random
+TESTS += $(FAULT_TESTS)
+
+FAULT_SEED_fault_mgr := 1
+FAULT_SEED_fault_mgr_random := 20071
+
+FAULT_RTL := rtl/tk_fault_mgr.v rtl/tk_fault_watch.v rtl/tk_tmr_reg.v rtl/tk_fifo.v
+FAULT_TB := dv/unit/fault/tk_fault_mgr_tb.sv dv/checkers/tk_fault_mgr_chk.sv \
+	dv/checkers/tk_tmr_reg_chk.sv dv/checkers/tk_fifo_chk.sv dv/checkers/tk_fault_watch_chk.sv
+
+# Start from random flop and memory contents, so nothing relies on initial values
+$(BUILD)/fault/tb/Vtb_fault: $(FAULT_RTL) $(FAULT_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building the fault manager testbench in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl \
+		--top-module tk_fault_mgr_tb --Mdir $(@D)/obj -o ../Vtb_fault -j 4 \
+		$(FAULT_RTL) $(FAULT_TB) > $(@D)/build.log 2>&1 \
+		|| (tail -n 30 $(@D)/build.log; echo "FAIL fault_mgr: build failed"; exit 1)
+
+# Run a test and judge it by its exit status and its last line
+.PHONY: $(addprefix test-,$(FAULT_TESTS))
+$(addprefix test-,$(FAULT_TESTS)): test-%: $(BUILD)/fault/tb/Vtb_fault
+	@mkdir -p $(BUILD)/fault/$*
+	@cd $(BUILD)/fault/$* && ../tb/Vtb_fault +name=$* +seed=$(FAULT_SEED_$*) +verilator+rand+reset+2 \
+		+verilator+seed+$(FAULT_SEED_$*) +verilator+quiet > run.log 2>&1; status=$$?; \
+		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
+		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
+		if [ "$$last" = "PASS $*" ] && [ $$status -eq 0 ]; then exit 0; fi; \
+		case "$$last" in "FAIL $*"*) ;; *) echo "FAIL $*: simulator ended without a verdict (exit $$status)";; esac; \
+		exit 1

@@ -1,0 +1,684 @@
+// Health monitor unit test
+
+`timescale 1ns / 1ps
+
+module tk_health_mon_tb;
+
+  localparam int N_TILES = 96;
+  localparam int N_RO = 2 * N_TILES;
+  localparam int SWEEP = 256;
+  localparam int WINDOW = 16;
+  localparam int WINDOW_CYCLES = WINDOW * SWEEP;
+  localparam int HOT_ON = 40;
+  localparam int HOT_OFF = 20;
+  localparam int DEAD_ON = 3;
+  localparam int DEAD_OFF = 6;
+  localparam int STUCK = 10 * SWEEP;
+  localparam int RATE_MAX = 32'h00FF_FFFF;
+  localparam int LOG_DEPTH = 32;
+  localparam longint MAX_CYCLES = 400000;
+
+  // Readouts with a directed role
+  localparam int RO_EXACT = 5;
+  localparam int RO_BELOW = 6;
+  localparam int RO_HYST = 7;
+  localparam int RO_DEAD = 8;
+  localparam int RO_STUCK = 9;
+  localparam int RO_FORCE_ON = 10;
+  localparam int RO_FORCE_OFF = 11;
+  localparam int RO_TIMED = 12;
+  localparam int N_DIRECTED = 13;
+
+  // DUT ports
+  logic clk;
+  logic rst_n = 1'b0;
+  logic local_rst = 1'b0;
+  logic [N_RO-1:0] ro_pulse = '0;
+  logic [N_RO-1:0] ro_level = '0;
+  logic [15:0] timebase = '0;
+  logic [47:0] time_tag = '0;
+  logic [15:0] cfg_window = 16'(WINDOW);
+  logic [23:0] cfg_hot_on = 24'(HOT_ON);
+  logic [23:0] cfg_hot_off = 24'(HOT_OFF);
+  logic [23:0] cfg_dead_on = 24'(DEAD_ON);
+  logic [23:0] cfg_dead_off = 24'(DEAD_OFF);
+  logic [23:0] cfg_stuck = 24'(STUCK);
+  logic cfg_automask_en = 1'b1;
+  logic [2*N_RO-1:0] cfg_override = '0;
+  logic mask_apply = 1'b0;
+  wire mask_request;
+  wire [N_RO-1:0] ro_mask;
+  wire [N_RO-1:0] hot;
+  wire [N_RO-1:0] dead;
+  wire [N_RO-1:0] stuck;
+  wire [N_RO-1:0] automask;
+  logic rate_rd_req = 1'b0;
+  logic [7:0] rate_rd_addr = '0;
+  wire rate_rd_ack;
+  wire [23:0] rate_rd_data;
+  logic masklog_pop = 1'b0;
+  wire masklog_valid;
+  wire [7:0] masklog_readout;
+  wire masklog_new_mask;
+  wire [2:0] masklog_cause;
+  wire [47:0] masklog_time;
+  wire [5:0] masklog_level;
+  wire [15:0] masklog_overflow;
+  wire heartbeat;
+
+  tk_health_mon #(
+      .N_TILES(N_TILES)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .local_rst_i       (local_rst),
+      .ro_pulse_i        (ro_pulse),
+      .ro_level_i        (ro_level),
+      .timebase_i        (timebase),
+      .time_tag_i        (time_tag),
+      .cfg_window_i      (cfg_window),
+      .cfg_hot_on_i      (cfg_hot_on),
+      .cfg_hot_off_i     (cfg_hot_off),
+      .cfg_dead_on_i     (cfg_dead_on),
+      .cfg_dead_off_i    (cfg_dead_off),
+      .cfg_stuck_i       (cfg_stuck),
+      .cfg_automask_en_i (cfg_automask_en),
+      .cfg_override_i    (cfg_override),
+      .mask_apply_i      (mask_apply),
+      .mask_request_o    (mask_request),
+      .ro_mask_o         (ro_mask),
+      .hot_o             (hot),
+      .dead_o            (dead),
+      .stuck_o           (stuck),
+      .automask_o        (automask),
+      .rate_rd_req_i     (rate_rd_req),
+      .rate_rd_addr_i    (rate_rd_addr),
+      .rate_rd_ack_o     (rate_rd_ack),
+      .rate_rd_data_o    (rate_rd_data),
+      .masklog_pop_i     (masklog_pop),
+      .masklog_valid_o   (masklog_valid),
+      .masklog_readout_o (masklog_readout),
+      .masklog_new_mask_o(masklog_new_mask),
+      .masklog_cause_o   (masklog_cause),
+      .masklog_time_o    (masklog_time),
+      .masklog_level_o   (masklog_level),
+      .masklog_overflow_o(masklog_overflow),
+      .heartbeat_o       (heartbeat)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Reference model of the sweep rules
+  typedef struct {
+    longint at;
+    int ro;
+    bit hot;
+    bit dead;
+    bit stuck;
+    bit staged;
+    int last;
+    bit log;
+    longint tag;
+  } effect_t;
+
+  typedef struct {
+    int ro;
+    bit staged;
+    bit [2:0] cause;
+    longint tag;
+  } log_t;
+
+  int m_pre[N_RO];
+  bit m_all_high[N_RO];
+  int m_cur[N_RO];
+  int m_last[N_RO];
+  int m_high[N_RO];
+  bit v_hot[N_RO];
+  bit v_dead[N_RO];
+  bit v_stuck[N_RO];
+  bit v_staged[N_RO];
+  int v_last[N_RO];
+  bit m_active[N_RO];
+  int m_sweep;
+  bit m_request;
+  int m_log_overflow;
+  effect_t effects[$];
+  log_t m_log[$];
+  bit log_push_now;
+  log_t log_push_entry;
+
+  longint cycle;
+  longint start_cycle;
+  longint total_cycles;
+  int errors;
+  string first_error;
+
+  // Stimulus state
+  int target[N_RO];
+  int rate_ppm[N_RO];
+  bit level_stuck[N_RO];
+  int pop_permille;
+  bit apply_enable;
+  int apply_delay;
+  int read_hist[$];
+  bit read_busy;
+  bit read_done;
+  bit read_enable = 1;
+  int beat_gap;
+  int read_wait;
+  int reads_checked;
+  int log_entries_checked;
+  int upsets_done;
+
+  function automatic int ovr(int r);
+    return int'(cfg_override[2*r+:2]);
+  endfunction
+
+  function automatic bit eff_mask(int r);
+    return (ovr(r) == 2) || (ovr(r) == 0 && m_active[r]);
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors == 1) first_error = msg;
+    if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Clear what a reset clears
+  task automatic model_reset(bit global_reset);
+    for (int r = 0; r < N_RO; r++) begin
+      m_pre[r] = 0;
+      m_all_high[r] = 0;
+      m_cur[r] = 0;
+      m_last[r] = 0;
+      m_high[r] = 0;
+      v_hot[r] = 0;
+      v_dead[r] = 0;
+      v_stuck[r] = 0;
+      v_last[r] = 0;
+      if (global_reset) begin
+        v_staged[r] = 0;
+        m_active[r] = 0;
+      end
+    end
+    m_sweep = 0;
+    m_request = 0;
+    m_log_overflow = 0;
+    effects.delete();
+    visits.delete();
+    m_log.delete();
+    log_push_now = 0;
+  endtask
+
+  // Visit readout r in cycle n: fold the counts now, classify two cycles later with the
+  // thresholds of that cycle, and make the result visible from n + 3
+  typedef struct {
+    longint at;
+    int ro;
+    int cnt;
+    int high;
+    bit last_visit;
+    bit enable;
+    int override;
+    longint tag;
+  } visit_t;
+
+  visit_t visits[$];
+
+  task automatic model_visit(int r, longint n);
+    visit_t x;
+    x.cnt = m_cur[r] + m_pre[r];
+    if (x.cnt > RATE_MAX) x.cnt = RATE_MAX;
+    x.high = m_all_high[r] ? ((m_high[r] == 65535) ? 65535 : m_high[r] + 1) : 0;
+    x.last_visit = (m_sweep + 1) >= int'(cfg_window);
+    x.enable = cfg_automask_en;
+    x.override = ovr(r);
+    x.ro = r;
+    x.at = n + 2;
+    x.tag = longint'(time_tag);
+    if (x.last_visit) begin
+      m_last[r] = x.cnt;
+      m_cur[r]  = 0;
+    end else begin
+      m_cur[r] = x.cnt;
+    end
+    m_high[r] = x.high;
+    visits.push_back(x);
+  endtask
+
+  task automatic model_classify(longint n);
+    while (visits.size() > 0 && visits[0].at <= n) begin
+      visit_t x;
+      effect_t e;
+      bit h;
+      bit d;
+      x = visits.pop_front();
+      h = v_hot[x.ro] || (x.cnt >= int'(cfg_hot_on));
+      if (x.last_visit && x.cnt < int'(cfg_hot_off)) h = 0;
+      d = v_dead[x.ro];
+      if (x.last_visit) begin
+        if (x.cnt < int'(cfg_dead_on)) d = 1;
+        else if (x.cnt >= int'(cfg_dead_off)) d = 0;
+      end
+      e.at = n + 1;
+      e.ro = x.ro;
+      e.hot = h;
+      e.dead = d;
+      e.stuck = (x.high * 256) >= int'(cfg_stuck);
+      e.staged = x.enable && x.override == 0 && (h || d || e.stuck);
+      e.last = m_last[x.ro];
+      e.log = e.staged != v_staged[x.ro];
+      e.tag = x.tag;
+      effects.push_back(e);
+    end
+  endtask
+
+  // Advance the model over cycle n with the inputs of that cycle
+  task automatic model_step(longint n);
+    int phase;
+    bit differs;
+    bit pop;
+    phase = int'(n % longint'(SWEEP));
+    if (!rst_n) begin
+      model_reset(1);
+      start_cycle = 0;
+      return;
+    end
+    differs = 0;
+    for (int r = 0; r < N_RO; r++) if (v_staged[r] != m_active[r]) differs = 1;
+    if (local_rst) begin
+      model_reset(0);
+      start_cycle = n + 1;
+    end else begin
+      if (phase < N_RO && n >= start_cycle + 1) model_visit(phase, n);
+      model_classify(n);
+      for (int r = 0; r < N_RO; r++) begin
+        if (phase == r && n >= start_cycle + 1) begin
+          m_pre[r] = int'(ro_pulse[r]);
+          m_all_high[r] = ro_level[r];
+        end else begin
+          if (ro_pulse[r] && m_pre[r] < 255) m_pre[r]++;
+          m_all_high[r] = m_all_high[r] && ro_level[r];
+        end
+      end
+      if (phase == SWEEP - 1) begin
+        m_request = differs && !mask_apply;
+        m_sweep   = ((m_sweep + 1) >= int'(cfg_window)) ? 0 : m_sweep + 1;
+      end else if (mask_apply) begin
+        m_request = 0;
+      end
+      pop = masklog_pop && m_log.size() > 0;
+      if (pop) void'(m_log.pop_front());
+      if (log_push_now) begin
+        if (m_log.size() < LOG_DEPTH) m_log.push_back(log_push_entry);
+        else if (m_log_overflow < 65535) m_log_overflow++;
+      end
+    end
+    if (mask_apply) for (int r = 0; r < N_RO; r++) m_active[r] = v_staged[r];
+  endtask
+
+  // Make the effects of visits three cycles back visible
+  task automatic model_apply(longint n);
+    log_push_now = 0;
+    while (effects.size() > 0 && effects[0].at <= n) begin
+      effect_t e;
+      e = effects.pop_front();
+      v_hot[e.ro] = e.hot;
+      v_dead[e.ro] = e.dead;
+      v_stuck[e.ro] = e.stuck;
+      v_staged[e.ro] = e.staged;
+      v_last[e.ro] = e.last;
+      if (e.log) begin
+        log_push_now = 1;
+        log_push_entry.ro = e.ro;
+        log_push_entry.staged = e.staged;
+        log_push_entry.cause = {e.stuck, e.dead, e.hot};
+        log_push_entry.tag = e.tag;
+      end
+    end
+  endtask
+
+  // Compare every output with the model
+  task automatic check_outputs();
+    if (!rst_n) return;
+    for (int r = 0; r < N_RO; r++) begin
+      if (hot[r] !== v_hot[r]) fail($sformatf("hot[%0d] %b, model %b", r, hot[r], v_hot[r]));
+      if (dead[r] !== v_dead[r]) fail($sformatf("dead[%0d] %b, model %b", r, dead[r], v_dead[r]));
+      if (stuck[r] !== v_stuck[r])
+        fail($sformatf("stuck[%0d] %b, model %b", r, stuck[r], v_stuck[r]));
+      if (automask[r] !== m_active[r])
+        fail($sformatf("automask[%0d] %b, model %b", r, automask[r], m_active[r]));
+      if (ro_mask[r] !== eff_mask(r))
+        fail($sformatf("ro_mask[%0d] %b, model %b", r, ro_mask[r], eff_mask(r)));
+      if (u_dut.staged_reg[r] !== v_staged[r])
+        fail($sformatf("staged[%0d] %b, model %b", r, u_dut.staged_reg[r], v_staged[r]));
+    end
+    if (mask_request !== m_request)
+      fail($sformatf("mask_request %b, model %b", mask_request, m_request));
+    if (masklog_valid !== (m_log.size() > 0))
+      fail($sformatf("masklog_valid %b, model holds %0d", masklog_valid, m_log.size()));
+    if (int'(masklog_level) != m_log.size())
+      fail($sformatf("masklog_level %0d, model %0d", masklog_level, m_log.size()));
+    if (int'(masklog_overflow) != m_log_overflow)
+      fail($sformatf("masklog_overflow %0d, model %0d", masklog_overflow, m_log_overflow));
+    if (m_log.size() > 0) begin
+      if (int'(masklog_readout) != m_log[0].ro || masklog_new_mask !== m_log[0].staged ||
+          masklog_cause !== m_log[0].cause || masklog_time !== 48'(m_log[0].tag))
+        fail($sformatf(
+             "log head ro %0d new %b cause %b time %0d, model ro %0d new %b cause %b time %0d",
+             masklog_readout,
+             masklog_new_mask,
+             masklog_cause,
+             masklog_time,
+             m_log[0].ro,
+             m_log[0].staged,
+             m_log[0].cause,
+             m_log[0].tag
+             ));
+      if (masklog_pop) log_entries_checked++;
+    end
+  endtask
+
+  // Pulse stimulus: targets per window for directed readouts, rates for the rest
+  task automatic drive_readouts();
+    for (int r = 0; r < N_RO; r++) begin
+      bit p;
+      p = 0;
+      if (target[r] >= 0) begin
+        p = (m_cur[r] + m_pre[r] < target[r]) && !ro_pulse[r];
+      end else if (rate_ppm[r] > 0) begin
+        p = ($urandom % 1000000) < rate_ppm[r];
+      end
+      ro_pulse[r] = p;
+      ro_level[r] = level_stuck[r] ? 1'b1 : p;
+    end
+  endtask
+
+  // Commit engine stand-in: apply a requested mask after a random delay
+  task automatic drive_commit();
+    mask_apply = 1'b0;
+    if (!apply_enable) return;
+    if (apply_delay > 0) begin
+      apply_delay--;
+      if (apply_delay == 0) mask_apply = 1'b1;
+    end else if (mask_request && !mask_apply) begin
+      // Land some applies on a sweep end, where the request is also evaluated
+      if (($urandom % 3) == 0)
+        apply_delay = 255 - int'(cycle % longint'(SWEEP)) + SWEEP * ($urandom % 2);
+      else apply_delay = 20 + ($urandom % 300);
+      if (apply_delay == 0) apply_delay = SWEEP;
+    end else if (($urandom % 20000) == 0) begin
+      mask_apply = 1'b1;
+    end
+  endtask
+
+  // Register reads of HM_STATUS at random times and addresses
+  task automatic drive_read();
+    if (read_busy && read_done) begin
+      read_busy   = 0;
+      read_done   = 0;
+      rate_rd_req = 1'b0;
+    end
+    if (read_enable && !read_busy && rst_n && !local_rst && ($urandom % 50) == 0) begin
+      read_busy = 1;
+      read_wait = 0;
+      rate_rd_req = 1'b1;
+      rate_rd_addr = 8'($urandom % 200);
+      read_hist.delete();
+    end
+  endtask
+
+  // Check a read at its acknowledge against the count visible two cycles before
+  task automatic check_read();
+    int expect_value;
+    if (!rst_n) return;
+    if (rate_rd_ack && !rate_rd_req) fail("rate_rd_ack without a request");
+    if (!rate_rd_req) return;
+    read_hist.push_back((int'(rate_rd_addr) < N_RO) ? v_last[rate_rd_addr] : 0);
+    read_wait++;
+    if (read_wait > 600) fail("HM_STATUS read not acknowledged within 600 cycles");
+    if (rate_rd_ack) begin
+      if (read_hist.size() < 3) begin
+        fail("rate_rd_ack less than two cycles after the request");
+      end else begin
+        expect_value = read_hist[read_hist.size()-3];
+        if (int'(rate_rd_data) != expect_value)
+          fail($sformatf(
+               "HM_STATUS[%0d] count %0d, model %0d", rate_rd_addr, rate_rd_data, expect_value));
+        reads_checked++;
+      end
+      read_done = 1;
+    end
+  endtask
+
+  // One clock cycle: step the model over the cycle that ended, then drive and check
+  task automatic step();
+    @(posedge clk);
+    model_step(cycle);
+    if (rst_n) cycle++;
+    model_apply(cycle);
+    total_cycles++;
+    if (total_cycles > MAX_CYCLES) begin
+      $display("FAIL %s: cycle watchdog expired", test_name);
+      $finish;
+    end
+    @(negedge clk);
+    timebase = rst_n ? 16'(cycle) : 16'd0;
+    time_tag = 48'h1234_0000_0000 + 48'(cycle * 3);
+    drive_readouts();
+    drive_commit();
+    masklog_pop = ($urandom % 1000) < pop_permille;
+    drive_read();
+    #1;
+    check_outputs();
+    check_read();
+    check_heartbeat();
+  endtask
+
+  // The sweep beats at least every 64 cycles outside reset
+  task automatic check_heartbeat();
+    if (!rst_n || local_rst) begin
+      beat_gap = -2;
+      return;
+    end
+    if (heartbeat) beat_gap = 0;
+    else beat_gap++;
+    if (beat_gap > 64) fail("no heartbeat for 64 cycles");
+  endtask
+
+  task automatic run(int n);
+    repeat (n) step();
+  endtask
+
+  // Directed expectations, judged on the model and the DUT together
+  task automatic expect_flag(string what, bit dut_value, bit model_value, bit want);
+    if (dut_value !== want || model_value !== want)
+      fail($sformatf("%s: expected %b, DUT %b, model %b", what, want, dut_value, model_value));
+    else $display("  ok: %s = %b", what, want);
+  endtask
+
+  int seed;
+  string test_name;
+  bit masked_seen;
+  bit burst_done;
+  longint onset_cycle;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("name=%s", test_name)) test_name = "tk_health_mon";
+    void'($urandom(seed));
+    $display("tk_health_mon: seed %0d, %0d readouts, window %0d sweeps", seed, N_RO, WINDOW);
+    errors = 0;
+    cycle = 0;
+    total_cycles = 0;
+    pop_permille = 300;
+    apply_enable = 1;
+    apply_delay = 0;
+    read_busy = 0;
+    onset_cycle = -1;
+    masked_seen = 0;
+    for (int r = 0; r < N_RO; r++) begin
+      target[r] = -1;
+      level_stuck[r] = 0;
+      case ($urandom % 4)
+        0: rate_ppm[r] = 0;
+        1: rate_ppm[r] = 2500;
+        2: rate_ppm[r] = 5000;
+        default: rate_ppm[r] = 14000;
+      endcase
+    end
+    for (int r = 0; r < N_DIRECTED; r++) rate_ppm[r] = 0;
+    rate_ppm[190] = 5000;
+    target[RO_EXACT] = HOT_ON;
+    target[RO_BELOW] = HOT_ON - 1;
+    target[RO_HYST] = 60;
+    target[RO_DEAD] = 0;
+    target[RO_STUCK] = 10;
+    target[RO_FORCE_ON] = 100;
+    target[RO_FORCE_OFF] = 10;
+    target[RO_TIMED] = 10;
+    cfg_override[2*RO_FORCE_ON+:2] = 2'd1;
+    cfg_override[2*RO_FORCE_OFF+:2] = 2'd2;
+    model_reset(1);
+
+    // Reset from random state
+    rst_n = 1'b0;
+    run(6);
+    rst_n = 1'b1;
+
+    $display("phase 1: three windows of directed and random rates");
+    run(3 * WINDOW_CYCLES);
+    expect_flag("readout at exactly HOT_ON is hot", hot[RO_EXACT], v_hot[RO_EXACT], 1);
+    expect_flag("readout at HOT_ON - 1 is not hot", hot[RO_BELOW], v_hot[RO_BELOW], 0);
+    expect_flag("readout above HOT_ON is hot", hot[RO_HYST], v_hot[RO_HYST], 1);
+    expect_flag("silent readout is dead", dead[RO_DEAD], v_dead[RO_DEAD], 1);
+    expect_flag("FORCE_ON hot readout is hot", hot[RO_FORCE_ON], v_hot[RO_FORCE_ON], 1);
+    expect_flag("FORCE_ON hot readout is not staged", u_dut.staged_reg[RO_FORCE_ON],
+                v_staged[RO_FORCE_ON], 0);
+    expect_flag("FORCE_ON readout is not masked", ro_mask[RO_FORCE_ON], eff_mask(RO_FORCE_ON), 0);
+    expect_flag("FORCE_OFF readout is masked", ro_mask[RO_FORCE_OFF], eff_mask(RO_FORCE_OFF), 1);
+    expect_flag("hot readout is masked", ro_mask[RO_EXACT], eff_mask(RO_EXACT), 1);
+
+    $display("phase 2: hysteresis, dead recovery, stuck high, masking delay");
+    target[RO_HYST] = 30;
+    target[RO_DEAD] = 4;
+    level_stuck[RO_STUCK] = 1;
+    target[RO_TIMED] = -1;
+    rate_ppm[RO_TIMED] = 500000;
+    onset_cycle = cycle;
+    for (int k = 0; k < 2 * WINDOW_CYCLES; k++) begin
+      step();
+      if (!masked_seen && ro_mask[RO_TIMED]) begin
+        masked_seen = 1;
+        $display("  hot readout masked %0d cycles after onset", cycle - onset_cycle);
+        if (cycle - onset_cycle > 2 * WINDOW_CYCLES) fail("hot readout masked too late");
+      end
+    end
+    if (!masked_seen) fail("hot readout not masked within two rate windows");
+    expect_flag("hot readout between HOT_OFF and HOT_ON stays hot", hot[RO_HYST], v_hot[RO_HYST],
+                1);
+    expect_flag("dead readout between DEAD_ON and DEAD_OFF stays dead", dead[RO_DEAD],
+                v_dead[RO_DEAD], 1);
+    expect_flag("stuck-high readout is stuck", stuck[RO_STUCK], v_stuck[RO_STUCK], 1);
+    expect_flag("stuck-high readout is masked", ro_mask[RO_STUCK], eff_mask(RO_STUCK), 1);
+
+    target[RO_HYST] = 10;
+    target[RO_DEAD] = 10;
+    level_stuck[RO_STUCK] = 0;
+    run(2 * WINDOW_CYCLES);
+    expect_flag("hot readout below HOT_OFF clears", hot[RO_HYST], v_hot[RO_HYST], 0);
+    expect_flag("dead readout above DEAD_OFF clears", dead[RO_DEAD], v_dead[RO_DEAD], 0);
+    expect_flag("released readout is not stuck", stuck[RO_STUCK], v_stuck[RO_STUCK], 0);
+
+    $display("phase 3: log overflow with every readout dead and no pops");
+    pop_permille = 0;
+    cfg_dead_on  = 24'd1000;
+    cfg_dead_off = 24'd1000;
+    for (int k = 0; k < WINDOW_CYCLES + SWEEP; k++) begin
+      step();
+      if (!burst_done && masklog_overflow >= 5) begin
+        burst_done   = 1;
+        pop_permille = 1000;
+        run(8);
+        pop_permille = 0;
+      end
+    end
+    $display("  log holds %0d, dropped %0d", masklog_level, masklog_overflow);
+    if (masklog_overflow == 0) fail("log overflow not reached");
+    $display("phase 4: push and pop together on a full log");
+    pop_permille = 1000;
+    cfg_dead_on  = 24'(DEAD_ON);
+    cfg_dead_off = 24'(DEAD_OFF);
+    run(WINDOW_CYCLES + SWEEP);
+    pop_permille = 300;
+
+    $display("phase 5: local reset in mid-sweep keeps the active auto-mask");
+    // End the reset at phase 190 and read readout 190 at once, so the read meets the last
+    // write-back of the first pass after the reset
+    read_enable = 0;
+    while (read_busy || (cycle % longint'(SWEEP)) != 174) step();
+    begin
+      logic [N_RO-1:0] mask_before;
+      mask_before = automask;
+      apply_enable = 0;
+      local_rst = 1'b1;
+      run(16);
+      local_rst = 1'b0;
+      rate_rd_req = 1'b1;
+      rate_rd_addr = 8'd190;
+      read_busy = 1;
+      read_wait = 0;
+      read_hist.delete();
+      read_enable = 1;
+      if (automask !== mask_before) fail("local reset changed the active auto-mask");
+      else $display("  ok: active auto-mask kept");
+      run(300);
+      apply_enable = 1;
+    end
+    run(2 * WINDOW_CYCLES);
+
+    $display("phase 6: upset in one copy of the auto-mask triplet");
+    for (int k = 0; k < 20; k++) begin
+      logic [7:0] bit_index;
+      run(500 + ($urandom % 500));
+      bit_index = 8'($urandom % N_RO);
+      u_dut.u_automask.copy1_reg[bit_index] = ~u_dut.u_automask.copy1_reg[bit_index];
+      upsets_done++;
+    end
+    run(WINDOW_CYCLES);
+
+    $display("phase 7: random override and threshold changes");
+    for (int k = 0; k < 6; k++) begin
+      for (int r = N_DIRECTED; r < N_RO; r++) begin
+        if (($urandom % 8) == 0) cfg_override[2*r+:2] = 2'($urandom % 3);
+        if (($urandom % 6) == 0) rate_ppm[r] = $urandom % 20000;
+        if (($urandom % 40) == 0) level_stuck[r] = ~level_stuck[r];
+      end
+      cfg_automask_en = ($urandom % 5) != 0;
+      run(WINDOW_CYCLES / 2 + ($urandom % WINDOW_CYCLES));
+    end
+
+    $display("phase 8: global reset in mid-traffic");
+    rst_n = 1'b0;
+    run(5);
+    rst_n = 1'b1;
+    cycle = 0;
+    run(2 * WINDOW_CYCLES);
+
+    $display("checked %0d reads, %0d popped log entries, %0d upsets, %0d cycles", reads_checked,
+             log_entries_checked, upsets_done, total_cycles);
+    if (reads_checked < 50) fail("too few HM_STATUS reads checked");
+    if (log_entries_checked < 50) fail("too few log entries checked");
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+    $finish;
+  end
+
+  final begin
+    if (errors != 0) $fatal(1);
+  end
+
+endmodule

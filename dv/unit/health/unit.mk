@@ -1,0 +1,36 @@
+# Health monitor unit tests
+
+BUILD ?= build
+VERILATOR ?= verilator
+
+HEALTH_TESTS := health_mon health_mon_random
+TESTS += $(HEALTH_TESTS)
+
+HEALTH_SEED_health_mon := 1
+HEALTH_SEED_health_mon_random := 20071
+
+HEALTH_RTL := rtl/tk_health_mon.v rtl/tk_tmr_reg.v rtl/tk_fifo.v rtl/tk_ram_1r1w.v \
+	dv/models/RM_IHPSG13_2P_256x32_c2_bm_bist.v
+HEALTH_TB := dv/unit/health/tk_health_mon_tb.sv dv/checkers/tk_health_mon_chk.sv \
+	dv/checkers/tk_tmr_reg_chk.sv dv/checkers/tk_fifo_chk.sv dv/checkers/tk_ram_1r1w_chk.sv
+
+# Start from random flop and memory contents, so nothing relies on initial values
+$(BUILD)/health/tb/Vtb_health: $(HEALTH_RTL) $(HEALTH_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building the health monitor testbench in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl \
+		--top-module tk_health_mon_tb --Mdir $(@D)/obj -o ../Vtb_health -j 4 \
+		$(HEALTH_RTL) $(HEALTH_TB) > $(@D)/build.log 2>&1 \
+		|| (tail -n 30 $(@D)/build.log; echo "FAIL health_mon: build failed"; exit 1)
+
+# Run a test and judge it by its exit status and its last line
+.PHONY: $(addprefix test-,$(HEALTH_TESTS))
+$(addprefix test-,$(HEALTH_TESTS)): test-%: $(BUILD)/health/tb/Vtb_health
+	@mkdir -p $(BUILD)/health/$*
+	@cd $(BUILD)/health/$* && ../tb/Vtb_health +name=$* +seed=$(HEALTH_SEED_$*) +verilator+rand+reset+2 \
+		+verilator+seed+$(HEALTH_SEED_$*) +verilator+quiet > run.log 2>&1; status=$$?; \
+		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
+		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
+		if [ "$$last" = "PASS $*" ] && [ $$status -eq 0 ]; then exit 0; fi; \
+		case "$$last" in "FAIL $*"*) ;; *) echo "FAIL $*: simulator ended without a verdict (exit $$status)";; esac; \
+		exit 1
