@@ -630,7 +630,8 @@ configuration.
 
 With the last heartbeat of unit u at cycle b and its timeout T, the unit is in
 local reset from b + T + 1 for 16 cycles, settles until b + T + 144, and its
-timer restarts at b + T + 145.
+timer restarts at b + T + 145. A new WD_TIMEOUT of 2 or more applies from the cycle after
+it is written into the active set.
 
 The fault log is a 32-entry FIFO of time tag, unit and cause. A fault that
 finds it full is dropped and counted. A push and a pop in one cycle both take

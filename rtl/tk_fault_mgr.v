@@ -54,7 +54,6 @@ module tk_fault_mgr (
   localparam SRC_L2_ECC = NU + 3;
   localparam SRC_SAFE = NU + 4;
   localparam N_SRC = NU + 5;
-  localparam SRC_CNT_W = $clog2(N_SRC + 1);
 
   // Safe-mode count holds fewer than WD_LIMIT resets plus one cycle of new ones
   localparam SAFE_CNT_W = LIMIT_W + 1;
@@ -104,6 +103,62 @@ module tk_fault_mgr (
   wire [CNT_W-1:0] drop_count = state_q[ST_DROPS+:CNT_W];
   wire safe_request = state_q[ST_REQUEST];
 
+  // Return a >= b through a log-depth tree
+  function automatic at_least(input [31:0] a, input [31:0] b);
+    reg [31:0] greater;
+    reg [31:0] equal;
+    integer step;
+    integer i;
+    begin
+      greater = a & ~b;
+      equal   = ~(a ^ b);
+      for (step = 1; step < 32; step = step * 2) begin
+        for (i = 0; i + step < 32; i = i + 2 * step) begin
+          greater[i] = greater[i+step] | (equal[i+step] & greater[i]);
+          equal[i]   = equal[i+step] & equal[i];
+        end
+      end
+      at_least = greater[0] | equal[0];
+    end
+  endfunction
+
+  // Add one through a log-depth carry
+  function automatic [31:0] plus_one(input [31:0] a);
+    reg [31:0] ones;
+    integer step;
+    integer i;
+    begin
+      ones = a;
+      for (step = 1; step < 32; step = step * 2) begin
+        for (i = 31; i >= step; i = i - 1) begin
+          ones[i] = ones[i] & ones[i-step];
+        end
+      end
+      plus_one = a ^ {ones[30:0], 1'b1};
+    end
+  endfunction
+
+  // Count the bits of one word per watched unit as a balanced tree
+  function automatic [3:0] ones_of_units(input [NU-1:0] bits);
+    reg [1:0] pair0;
+    reg [1:0] pair1;
+    reg [1:0] pair2;
+    reg [1:0] pair3;
+    reg [1:0] pair4;
+    reg [2:0] quad0;
+    reg [2:0] quad1;
+    begin
+      pair0 = {1'b0, bits[0]} + {1'b0, bits[1]};
+      pair1 = {1'b0, bits[2]} + {1'b0, bits[3]};
+      pair2 = {1'b0, bits[4]} + {1'b0, bits[5]};
+      pair3 = {1'b0, bits[6]} + {1'b0, bits[7]};
+      pair4 = {1'b0, bits[8]} + {1'b0, bits[9]};
+      quad0 = {1'b0, pair0} + {1'b0, pair1};
+      quad1 = {1'b0, pair2} + {1'b0, pair3};
+      ones_of_units = ({1'b0, quad0} + {1'b0, quad1}) + {2'b00, pair4};
+    end
+  endfunction
+
   // Raise faults into their pending bits
   wire [N_SRC-1:0] raise = {
     safe_mode_i && !safe_seen,
@@ -115,12 +170,24 @@ module tk_fault_mgr (
   };
 
   // Serve the lowest pending source
-  wire [N_SRC-1:0] grant = pending & (~pending + 1'b1);
+  reg [N_SRC-1:0] pending_below;
+  integer span;
+  integer s;
+
+  always @* begin
+    pending_below = {pending[N_SRC-2:0], 1'b0};
+    for (span = 1; span < N_SRC; span = span * 2) begin
+      for (s = N_SRC - 1; s >= span; s = s - 1) begin
+        pending_below[s] = pending_below[s] | pending_below[s-span];
+      end
+    end
+  end
+
+  wire [N_SRC-1:0] grant = pending & ~pending_below;
   wire serve = |pending;
 
   reg [UNIT_W-1:0] serve_unit;
   reg [CAUSE_W-1:0] serve_cause;
-  integer s;
 
   always @* begin
     serve_unit  = {UNIT_W{1'b0}};
@@ -177,38 +244,121 @@ module tk_fault_mgr (
       .level_o    (log_level)
   );
 
-  // Count dropped faults: a full log, or a source raised again before it was logged
+  // Count the timeouts of this cycle
+  wire [3:0] reset_inc = ones_of_units(timeout);
+
+  // Count dropped faults: a full log, or a source raised again before it was logged.
+  // The timeouts arrive late, so their merges are counted apart and added last.
   wire [N_SRC-1:0] merged = raise & pending & ~grant;
   wire full_drop = serve && log_full && !log_pop;
-  reg [SRC_CNT_W-1:0] drop_inc;
-  reg [SRC_CNT_W-1:0] reset_inc;
+  reg [2:0] drop_early;
 
   always @* begin
-    drop_inc  = {{(SRC_CNT_W - 1) {1'b0}}, full_drop};
-    reset_inc = {SRC_CNT_W{1'b0}};
-    for (s = 0; s < N_SRC; s = s + 1) begin
-      drop_inc = drop_inc + {{(SRC_CNT_W - 1) {1'b0}}, merged[s]};
-    end
-    for (s = 0; s < NU; s = s + 1) begin
-      reset_inc = reset_inc + {{(SRC_CNT_W - 1) {1'b0}}, timeout[s]};
+    drop_early = {2'b00, full_drop};
+    for (s = NU; s < N_SRC; s = s + 1) begin
+      drop_early = drop_early + {2'b00, merged[s]};
     end
   end
 
-  wire [CNT_W:0] drop_sum = {1'b0, drop_count} + {{(CNT_W + 1 - SRC_CNT_W) {1'b0}}, drop_inc};
-  wire [CNT_W-1:0] drop_next = drop_sum[CNT_W] ? {CNT_W{1'b1}} : drop_sum[CNT_W-1:0];
-  wire [CNT_W-1:0] resets_next = reset_count + {{(CNT_W - SRC_CNT_W) {1'b0}}, reset_inc};
+  wire [3:0] drop_late = ones_of_units(merged[NU-1:0]);
 
-  // Free-running window timer; a new period starts when it reads zero
-  wire [WIN_W:0] timer_inc = {1'b0, window_timer} + 1'b1;
-  wire [WIN_W-1:0] timer_next = (timer_inc >= {1'b0, cfg_window_i}) ? {WIN_W{1'b0}} : timer_inc[WIN_W-1:0];
+  // Add each count to its low bits, then carry into the high bits. The high bits
+  // plus one wait in registers, so a late carry only selects them, and they step a
+  // cycle after the carry. A cycle adds at most 16, so after a carry the low bits
+  // hold at most 15 and cannot carry again in the next cycle.
+  localparam LOW_W = 5;
+  localparam HIGH_W = CNT_W - LOW_W;
+  localparam UP_W = 2 * (HIGH_W + 1);
+
+  wire [UP_W-1:0] up_q;
+  wire unused_up_mismatch;
+  wire [HIGH_W-1:0] drop_high_up = up_q[0+:HIGH_W];
+  wire drop_carry_q = up_q[HIGH_W];
+  wire [HIGH_W-1:0] resets_high_up = up_q[HIGH_W+1+:HIGH_W];
+  wire resets_carry_q = up_q[2*HIGH_W+1];
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the carry fills only the counter width
+  wire [31:0] drop_high_up_inc = plus_one({{(32 - HIGH_W) {1'b0}}, drop_high_up});
+  wire [31:0] resets_high_up_inc = plus_one({{(32 - HIGH_W) {1'b0}}, resets_high_up});
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HIGH_W-1:0] drop_high_up_next = drop_carry_q ? drop_high_up_inc[HIGH_W-1:0] : drop_high_up;
+  wire [HIGH_W-1:0] resets_high_up_next = resets_carry_q ? resets_high_up_inc[HIGH_W-1:0] : resets_high_up;
+
+  // Add the drops, saturating
+  wire [LOW_W:0] drop_low_early = {1'b0, drop_count[LOW_W-1:0]} + {3'b000, drop_early};
+  wire [LOW_W:0] drop_low_sum = drop_low_early + {2'b00, drop_late};
+  wire drop_carry = drop_low_sum[LOW_W];
+  wire drop_high_full = &drop_count[CNT_W-1:LOW_W];
+  reg [CNT_W-1:0] drop_next;
+
+  always @* begin
+    if (!drop_carry) begin
+      drop_next = {drop_count[CNT_W-1:LOW_W], drop_low_sum[LOW_W-1:0]};
+    end else if (drop_high_full) begin
+      drop_next = {CNT_W{1'b1}};
+    end else begin
+      drop_next = {drop_high_up, drop_low_sum[LOW_W-1:0]};
+    end
+  end
+
+  // Add the resets, wrapping
+  wire [LOW_W:0] resets_low_sum = {1'b0, reset_count[LOW_W-1:0]} + {2'b00, reset_inc};
+  wire resets_carry = resets_low_sum[LOW_W];
+  wire [HIGH_W-1:0] resets_high = resets_carry ? resets_high_up : reset_count[CNT_W-1:LOW_W];
+  wire [CNT_W-1:0] resets_next = {resets_high, resets_low_sum[LOW_W-1:0]};
+
+  localparam [UP_W-1:0] UP_RESET = {
+    1'b0, {(HIGH_W - 1) {1'b0}}, 1'b1, 1'b0, {(HIGH_W - 1) {1'b0}}, 1'b1
+  };
+
+  tk_tmr_reg #(
+      .WIDTH      (UP_W),
+      .RESET_VALUE(UP_RESET)
+  ) u_up (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({resets_carry, resets_high_up_next, drop_carry, drop_high_up_next}),
+      .q_o       (up_q),
+      .mismatch_o(unused_up_mismatch)
+  );
+
+  // Free-running window timer; a new period starts when it reads zero. The timer
+  // plus one waits in its own register, so the wrap compare starts at a flop.
+  wire [WIN_W-1:0] timer_up_q;
+  wire unused_timer_mismatch;
+  wire timer_wrap = at_least(
+      {{(32 - WIN_W) {1'b0}}, timer_up_q}, {{(32 - WIN_W) {1'b0}}, cfg_window_i}
+  );
+  /* verilator lint_off UNUSEDSIGNAL */  // the carry fills only the timer width
+  wire [31:0] timer_up_inc = plus_one({{(32 - WIN_W) {1'b0}}, timer_up_q});
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WIN_W-1:0] timer_next = timer_wrap ? {WIN_W{1'b0}} : timer_up_q;
+  wire [WIN_W-1:0] timer_up_next = timer_wrap ? {{(WIN_W - 1) {1'b0}}, 1'b1} : timer_up_inc[WIN_W-1:0];
+
+  tk_tmr_reg #(
+      .WIDTH      (WIN_W),
+      .RESET_VALUE({{(WIN_W - 1) {1'b0}}, 1'b1})
+  ) u_timer_up (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (timer_up_next),
+      .q_o       (timer_up_q),
+      .mismatch_o(unused_timer_mismatch)
+  );
+
   wire period_start = window_timer == {WIN_W{1'b0}};
 
-  // Count resets per period, request safe mode at the limit
+  // Count resets per period and request safe mode at the limit. The margin to the
+  // limit is found before the timeouts arrive, so they only meet a short compare.
   wire [SAFE_CNT_W-1:0] safe_base = period_start ? {SAFE_CNT_W{1'b0}} : safe_count;
-  wire [SAFE_CNT_W:0] safe_sum = {1'b0, safe_base} + {{(SAFE_CNT_W + 1 - SRC_CNT_W) {1'b0}}, reset_inc};
-  wire limit_hit = (cfg_limit_i != {LIMIT_W{1'b0}}) && (safe_sum >= {{(SAFE_CNT_W + 1 - LIMIT_W) {1'b0}}, cfg_limit_i});
+  wire [SAFE_CNT_W-1:0] safe_sum = safe_base + {{(SAFE_CNT_W - 4) {1'b0}}, reset_inc};
   wire limit_off = cfg_limit_i == {LIMIT_W{1'b0}};
-  wire [SAFE_CNT_W-1:0] safe_count_next = (limit_hit || limit_off) ? {SAFE_CNT_W{1'b0}} : safe_sum[SAFE_CNT_W-1:0];
+  wire [SAFE_CNT_W:0] limit_margin = {{(SAFE_CNT_W + 1 - LIMIT_W) {1'b0}}, cfg_limit_i} - {1'b0, safe_base};
+  wire limit_reached = limit_margin[SAFE_CNT_W] || (limit_margin[SAFE_CNT_W-1:0] == {SAFE_CNT_W{1'b0}});
+  wire limit_hit = !limit_off && (limit_reached || ({1'b0, reset_inc} >= limit_margin[SAFE_CNT_W-1:0]));
+  wire [SAFE_CNT_W-1:0] safe_count_next = (limit_hit || limit_off) ? {SAFE_CNT_W{1'b0}} : safe_sum;
   wire request_next = limit_hit || cfg_ecc_fault_i || cfg_crc_fault_i;
 
   wire [N_SRC-1:0] pending_next = (pending & ~grant) | raise;

@@ -16,7 +16,7 @@ module tk_fault_watch (
 );
 
   localparam CNT_W = `TK_WD_TIMEOUT_W;
-  localparam STATE_W = 2 + CNT_W;
+  localparam STATE_W = 3 + CNT_W;
 
   // Watch states
   localparam [1:0] ST_RUN = 2'd0;
@@ -26,28 +26,74 @@ module tk_fault_watch (
   localparam [CNT_W-1:0] RESET_LAST = `TK_LOCAL_RST_CYCLES - 1;
   localparam [CNT_W-1:0] SETTLE_LAST = `TK_SETTLE - 1;
 
-  // One counter serves as silence timer, reset length and settle length
+  // Silent cycles plus two while running, so the timer compares with the timeout a cycle ahead
+  localparam [CNT_W-1:0] RUN_FIRST = 2;
+
+  localparam [STATE_W-1:0] STATE_RESET = {ST_RUN, 1'b0, RUN_FIRST};
+
+  // Return a >= b through a log-depth tree
+  function automatic at_least(input [CNT_W-1:0] a, input [CNT_W-1:0] b);
+    reg [CNT_W-1:0] greater;
+    reg [CNT_W-1:0] equal;
+    integer step;
+    integer i;
+    begin
+      greater = a & ~b;
+      equal   = ~(a ^ b);
+      for (step = 1; step < CNT_W; step = step * 2) begin
+        for (i = 0; i + step < CNT_W; i = i + 2 * step) begin
+          greater[i] = greater[i+step] | (equal[i+step] & greater[i]);
+          equal[i]   = equal[i+step] & equal[i];
+        end
+      end
+      at_least = greater[0] | equal[0];
+    end
+  endfunction
+
+  // Add one through a log-depth carry
+  function automatic [CNT_W-1:0] plus_one(input [CNT_W-1:0] a);
+    reg [CNT_W-1:0] ones;
+    integer step;
+    integer i;
+    begin
+      ones = a;
+      for (step = 1; step < CNT_W; step = step * 2) begin
+        for (i = CNT_W - 1; i >= step; i = i - 1) begin
+          ones[i] = ones[i] & ones[i-step];
+        end
+      end
+      plus_one = a ^ {ones[CNT_W-2:0], 1'b1};
+    end
+  endfunction
+
+  // Mode, expiry flag and one counter for silence, reset length and settle length
   wire [STATE_W-1:0] state_q;
-  wire [1:0] mode = state_q[CNT_W+:2];
+  wire [1:0] mode = state_q[CNT_W+1+:2];
+  wire expired = state_q[CNT_W];
   wire [CNT_W-1:0] count = state_q[0+:CNT_W];
-  wire [CNT_W:0] count_inc = {1'b0, count} + 1'b1;
+  wire [CNT_W-1:0] count_inc = plus_one(count);
+
+  // Time out a timeout of 0 or 1 at once, any other from the flag set a cycle earlier
+  wire timeout_small = cfg_timeout_i[CNT_W-1:1] == {(CNT_W - 1) {1'b0}};
+  wire timeout = (mode == ST_RUN) && !heartbeat_i && (expired || timeout_small);
 
   reg [1:0] mode_next;
+  reg expired_next;
   reg [CNT_W-1:0] count_next;
-  reg timeout;
 
   always @* begin
     mode_next = mode;
-    count_next = count_inc[CNT_W-1:0];
-    timeout = 1'b0;
+    expired_next = 1'b0;
+    count_next = count_inc;
     case (mode)
       ST_RUN: begin
         if (heartbeat_i) begin
+          count_next = RUN_FIRST;
+        end else if (timeout) begin
+          mode_next  = ST_RESET;
           count_next = {CNT_W{1'b0}};
-        end else if (count_inc >= {1'b0, cfg_timeout_i}) begin
-          timeout = 1'b1;
-          mode_next = ST_RESET;
-          count_next = {CNT_W{1'b0}};
+        end else begin
+          expired_next = at_least(count, cfg_timeout_i);
         end
       end
       ST_RESET: begin
@@ -59,23 +105,24 @@ module tk_fault_watch (
       ST_SETTLE: begin
         if (count == SETTLE_LAST) begin
           mode_next  = ST_RUN;
-          count_next = {CNT_W{1'b0}};
+          count_next = RUN_FIRST;
         end
       end
       default: begin
         mode_next  = ST_RUN;
-        count_next = {CNT_W{1'b0}};
+        count_next = RUN_FIRST;
       end
     endcase
   end
 
   tk_tmr_reg #(
-      .WIDTH(STATE_W)
+      .WIDTH      (STATE_W),
+      .RESET_VALUE(STATE_RESET)
   ) u_state (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       ({mode_next, count_next}),
+      .d_i       ({mode_next, expired_next, count_next}),
       .q_o       (state_q),
       .mismatch_o(mismatch_o)
   );

@@ -32,12 +32,22 @@ module tk_fault_watch_chk (
   assert property (@(posedge clk) rst_n && unit_rst_o |-> unit_settle_o)
   else $error("%m: local reset outside its settle time");
 
-  // Reset a unit no later than its timeout, and never earlier
+  // Reset a unit no later than its timeout, and never earlier. The timer checks a
+  // timeout of 2 or more against the value of the cycle before, so the bounds hold
+  // while that value is steady.
+  reg [`TK_WD_TIMEOUT_W-1:0] timeout_past;
+  reg [`TK_WD_TIMEOUT_W-1:0] timeout_past2;
+  always @(posedge clk) begin
+    timeout_past  <= cfg_timeout_i;
+    timeout_past2 <= timeout_past;
+  end
+  wire timeout_steady = cfg_timeout_i == timeout_past && cfg_timeout_i == timeout_past2;
+
   a_progress :
-  assert property (@(posedge clk) rst_n && mode == 2'd0 && cfg_timeout_i != 0 |-> silent < int'(cfg_timeout_i))
+  assert property (@(posedge clk) rst_n && timeout_steady && mode == 2'd0 && cfg_timeout_i != 0 |-> silent < int'(cfg_timeout_i))
   else $error("%m: unit silent past its timeout without a reset");
   a_no_early_reset :
-  assert property (@(posedge clk) rst_n && mode == 2'd0 && !heartbeat_i && silent + 1 < int'(cfg_timeout_i) |=> !unit_rst_o)
+  assert property (@(posedge clk) rst_n && cfg_timeout_i == timeout_past && mode == 2'd0 && !heartbeat_i && silent + 1 < int'(cfg_timeout_i) |=> !unit_rst_o)
   else $error("%m: local reset before the timeout");
 
   // Hold the reset 16 cycles and the settle 128 more

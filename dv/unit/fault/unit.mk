@@ -33,3 +33,6 @@ $(addprefix test-,$(FAULT_TESTS)): test-%: $(BUILD)/fault/tb/Vtb_fault
 		if [ "$$last" = "PASS $*" ] && [ $$status -eq 0 ]; then exit 0; fi; \
 		case "$$last" in "FAIL $*"*) ;; *) echo "FAIL $*: simulator ended without a verdict (exit $$status)";; esac; \
 		exit 1
+
+# Build the shared simulator once before the parallel runs
+PREBUILD += $(BUILD)/fault/tb/Vtb_fault

@@ -34,3 +34,6 @@ $(addprefix test-,$(HEALTH_TESTS)): test-%: $(BUILD)/health/tb/Vtb_health
 		if [ "$$last" = "PASS $*" ] && [ $$status -eq 0 ]; then exit 0; fi; \
 		case "$$last" in "FAIL $*"*) ;; *) echo "FAIL $*: simulator ended without a verdict (exit $$status)";; esac; \
 		exit 1
+
+# Build the shared simulator once before the parallel runs
+PREBUILD += $(BUILD)/health/tb/Vtb_health
