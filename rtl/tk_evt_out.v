@@ -132,6 +132,9 @@ module tk_evt_out #(
   wire [WORD_IDX_W-1:0] word_index;
   reg [31:0] out_data_reg;
   reg [31:0] crc_reg;
+  reg fold_pending_reg;
+  reg fold_first_reg;
+  wire [31:0] crc_sent;
   wire progress_mismatch;
   wire index_mismatch;
 
@@ -182,33 +185,50 @@ module tk_evt_out #(
       message_word = {
         22'h00_0000, head_record[REC_MODE+:`TK_MODE_W], head_record[REC_LATENCY+:`TK_LAT_W]
       };
-      default: message_word = ~crc_reg;
+      default: message_word = ~crc_sent;
     endcase
   end
 
-  // Step the CRC over every word that enters the output register
+  // Fold each word into the CRC in the cycle after it enters the output
+  // register, so the CRC starts from a flop and not from the word select.
+  // The CRC word is loaded one cycle after the last data word at the
+  // earliest, so it and the abort word take the fold that is still pending.
   wire [31:0] crc_base;
-  wire [31:0] crc_stepped;
+  wire [31:0] crc_folded;
 
-  assign crc_base = (word_index == `TK_MSG_W_HEADER) ? CRC_INIT : crc_reg;
+  assign crc_base = fold_first_reg ? CRC_INIT : crc_reg;
 
   tk_crc32 u_crc (
       .crc_i (crc_base),
-      .data_i(message_word),
-      .crc_o (crc_stepped)
+      .data_i(out_data_reg),
+      .crc_o (crc_folded)
   );
+
+  assign crc_sent = fold_pending_reg ? crc_folded : crc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fold_pending_reg <= 1'b0;
+      fold_first_reg   <= 1'b0;
+    end else begin
+      fold_pending_reg <= load_word && !load_crc;
+      fold_first_reg   <= load_word && (word_index == `TK_MSG_W_HEADER);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       out_data_reg <= 32'h0000_0000;
       crc_reg <= CRC_INIT;
     end else if (load_abort) begin
-      // The abort word is the CRC of the words sent, inverted, which is the raw register
-      out_data_reg <= crc_reg;
+      // The abort word is the raw CRC of the words sent, the inverse of a check word
+      out_data_reg <= crc_sent;
       crc_reg <= CRC_INIT;
     end else if (load_word) begin
       out_data_reg <= message_word;
-      crc_reg <= load_crc ? CRC_INIT : crc_stepped;
+      crc_reg <= load_crc ? CRC_INIT : crc_sent;
+    end else begin
+      crc_reg <= crc_sent;
     end
   end
 

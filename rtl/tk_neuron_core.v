@@ -119,6 +119,23 @@ module tk_neuron_core #(
     end
   end
 
+  // Copy the neuron parameters locally, as they change only in a commit
+  reg [`TK_MEMBRANE_W-1:0] threshold_reg;
+  reg [`TK_MEMBRANE_W-1:0] reset_value_reg;
+  reg [`TK_REFR_W-1:0] refractory_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      threshold_reg   <= {`TK_MEMBRANE_W{1'b0}};
+      reset_value_reg <= {`TK_MEMBRANE_W{1'b0}};
+      refractory_reg  <= {`TK_REFR_W{1'b0}};
+    end else begin
+      threshold_reg   <= cfg_threshold_i;
+      reset_value_reg <= cfg_reset_i;
+      refractory_reg  <= cfg_refractory_i;
+    end
+  end
+
   // Accumulate and update each neuron
   generate
     for (i = 0; i < N_NPC; i = i + 1) begin : g_neuron
@@ -153,9 +170,9 @@ module tk_neuron_core #(
           .held_i      (held_i),
           .input_i     (acc_reg),
           .leak_i      (cfg_leak_i),
-          .threshold_i (cfg_threshold_i),
-          .reset_i     (cfg_reset_i),
-          .refractory_i(cfg_refractory_i),
+          .threshold_i (threshold_reg),
+          .reset_i     (reset_value_reg),
+          .refractory_i(refractory_reg),
           .spike_o     (spikes_o[i])
       );
     end

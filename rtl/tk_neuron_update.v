@@ -33,8 +33,22 @@ module tk_neuron_update #(
   reg [MW-1:0] leaked_reg;
   reg [SUM_W-1:0] sum_reg;
 
+  // Keep a local copy of the leak shift per neuron, which takes the voter and
+  // its fanout off the shifter select. The shift changes only in a commit,
+  // whose flush clears the membrane. Synthesis would merge the equal copies.
+  (* keep *)
+  reg [`TK_LEAK_W-1:0] leak_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      leak_reg <= {`TK_LEAK_W{1'b0}};
+    end else begin
+      leak_reg <= leak_i;
+    end
+  end
+
   // Leak term v - (v >>> k), always within the membrane range
-  wire signed [MW-1:0] shifted = $signed(membrane_reg) >>> leak_i;
+  wire signed [MW-1:0] shifted = $signed(membrane_reg) >>> leak_reg;
   wire [MW-1:0] leaked = membrane_reg - shifted;
 
   always @(posedge clk) begin
@@ -48,7 +62,10 @@ module tk_neuron_update #(
   // Add the tick input without overflow
   wire [SUM_W-1:0] leaked_wide = {{(SUM_W - MW) {leaked_reg[MW-1]}}, leaked_reg};
   wire [SUM_W-1:0] input_wide = {{(SUM_W - IN_W) {input_i[IN_W-1]}}, input_i};
-  wire [SUM_W-1:0] sum_next = (clear_i ? {SUM_W{1'b0}} : leaked_wide) + input_wide;
+
+  // Select after the adder, so the late clear only drives the select
+  wire [SUM_W-1:0] sum_leaked = leaked_wide + input_wide;
+  wire [SUM_W-1:0] sum_next = clear_i ? input_wide : sum_leaked;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -147,6 +147,35 @@ module tk_trigger #(
       .mismatch_o(head_mismatch)
   );
 
+  // Decode the queue output a cycle early and keep its t0 triplicated, so
+  // the due check starts from a register and not from the decoder. The copy
+  // always holds the t0 of the word in head_code_reg.
+  wire [ENTRY_W-1:0] flight_entry;
+  wire flight_single_err;
+  wire flight_uncorr;
+  wire [T0_W-1:0] head_t0_early;
+  wire head_t0_mismatch;
+
+  tk_secded_dec #(
+      .DATA_W(ENTRY_W)
+  ) u_flight_dec (
+      .code_i      (flight_head),
+      .data_o      (flight_entry),
+      .single_err_o(flight_single_err),
+      .double_err_o(flight_uncorr)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(T0_W)
+  ) u_head_t0 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (flight_entry[SUM_W+:T0_W]),
+      .q_o       (head_t0_early),
+      .mismatch_o(head_t0_mismatch)
+  );
+
   // Check the head for its due cycle
   wire [ENTRY_W-1:0] head_entry;
   wire head_single_err;
@@ -167,7 +196,7 @@ module tk_trigger #(
 
   assign head_t0 = head_entry[SUM_W+:T0_W];
   assign head_summary = head_entry[SUM_W-1:0];
-  assign head_age = timebase_i[T0_W-1:0] - head_t0;
+  assign head_age = timebase_i[T0_W-1:0] - head_t0_early;
   assign due_age = cfg_latency_i - LEAD;
   assign head_due = head_age >= {1'b0, due_age};
 
@@ -351,6 +380,10 @@ module tk_trigger #(
     head_single_err,
     push_mismatch,
     head_mismatch,
+    head_t0_mismatch,
+    flight_single_err,
+    flight_uncorr,
+    flight_entry[SUM_W-1:0],
     s1_mismatch,
     s2_mismatch,
     beat_mismatch
