@@ -271,110 +271,68 @@ bind tk_counters tk_props_counters_chk u_tk_props_counters_chk (
     .snap_dead_o   (snap_dead_o)
 );
 
+// List the active configuration outputs once, for the width and for the port
+`define TK_PROPS_ACTIVE_SET \
+  { \
+    cfg_mode_o, \
+    cfg_latency_o, \
+    cfg_window_o, \
+    cfg_acd_stretch_o, \
+    cfg_tkr_stretch_o, \
+    cfg_cal_stretch_o, \
+    cfg_ab_window_o, \
+    cfg_merge_or_o, \
+    cfg_policy_o, \
+    cfg_cal_period_o, \
+    cfg_pattern_mask_o, \
+    cfg_time_nominal_o, \
+    cfg_time_tolerance_o, \
+    cfg_hm_window_o, \
+    cfg_hm_hot_on_o, \
+    cfg_hm_hot_off_o, \
+    cfg_hm_dead_on_o, \
+    cfg_hm_dead_off_o, \
+    cfg_hm_stuck_o, \
+    cfg_automask_en_o, \
+    cfg_wd_limit_o, \
+    cfg_wd_window_o, \
+    cfg_wd_timeout_o, \
+    cfg_cal_low_o, \
+    cfg_cal_high_o, \
+    cfg_opener_en_o, \
+    cfg_eng_enable_o, \
+    cfg_deadtime_o, \
+    cfg_prescale_o, \
+    cfg_eng_require_o, \
+    cfg_eng_forbid_o, \
+    cfg_core_threshold_o, \
+    cfg_core_reset_o, \
+    cfg_core_leak_o, \
+    cfg_core_refractory_o, \
+    cfg_l2_threshold_o, \
+    cfg_l2_reset_o, \
+    cfg_l2_leak_o, \
+    cfg_l2_refractory_o, \
+    cfg_tower_delay_o, \
+    cfg_tile_delay_o, \
+    cfg_veto_map_o, \
+    cfg_ro_width_o, \
+    cfg_ro_holdoff_o, \
+    cfg_ro_override_o \
+  }
+
 bind tk_cfg tk_props_cfg_chk #(
-    .ACTIVE_W($bits(
-        {
-          cfg_mode_o,
-          cfg_latency_o,
-          cfg_window_o,
-          cfg_acd_stretch_o,
-          cfg_tkr_stretch_o,
-          cfg_cal_stretch_o,
-          cfg_ab_window_o,
-          cfg_merge_or_o,
-          cfg_policy_o,
-          cfg_cal_period_o,
-          cfg_pattern_mask_o,
-          cfg_time_nominal_o,
-          cfg_time_tolerance_o,
-          cfg_hm_window_o,
-          cfg_hm_hot_on_o,
-          cfg_hm_hot_off_o,
-          cfg_hm_dead_on_o,
-          cfg_hm_dead_off_o,
-          cfg_hm_stuck_o,
-          cfg_automask_en_o,
-          cfg_wd_limit_o,
-          cfg_wd_window_o,
-          cfg_wd_timeout_o,
-          cfg_cal_low_o,
-          cfg_cal_high_o,
-          cfg_opener_en_o,
-          cfg_eng_enable_o,
-          cfg_deadtime_o,
-          cfg_prescale_o,
-          cfg_eng_require_o,
-          cfg_eng_forbid_o,
-          cfg_core_threshold_o,
-          cfg_core_reset_o,
-          cfg_core_leak_o,
-          cfg_core_refractory_o,
-          cfg_l2_threshold_o,
-          cfg_l2_reset_o,
-          cfg_l2_leak_o,
-          cfg_l2_refractory_o,
-          cfg_tower_delay_o,
-          cfg_tile_delay_o,
-          cfg_veto_map_o,
-          cfg_ro_width_o,
-          cfg_ro_holdoff_o,
-          cfg_ro_override_o
-        }
-    ))
+    .ACTIVE_W($bits(`TK_PROPS_ACTIVE_SET))
 ) u_tk_props_cfg_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .active_set({
-      cfg_mode_o,
-      cfg_latency_o,
-      cfg_window_o,
-      cfg_acd_stretch_o,
-      cfg_tkr_stretch_o,
-      cfg_cal_stretch_o,
-      cfg_ab_window_o,
-      cfg_merge_or_o,
-      cfg_policy_o,
-      cfg_cal_period_o,
-      cfg_pattern_mask_o,
-      cfg_time_nominal_o,
-      cfg_time_tolerance_o,
-      cfg_hm_window_o,
-      cfg_hm_hot_on_o,
-      cfg_hm_hot_off_o,
-      cfg_hm_dead_on_o,
-      cfg_hm_dead_off_o,
-      cfg_hm_stuck_o,
-      cfg_automask_en_o,
-      cfg_wd_limit_o,
-      cfg_wd_window_o,
-      cfg_wd_timeout_o,
-      cfg_cal_low_o,
-      cfg_cal_high_o,
-      cfg_opener_en_o,
-      cfg_eng_enable_o,
-      cfg_deadtime_o,
-      cfg_prescale_o,
-      cfg_eng_require_o,
-      cfg_eng_forbid_o,
-      cfg_core_threshold_o,
-      cfg_core_reset_o,
-      cfg_core_leak_o,
-      cfg_core_refractory_o,
-      cfg_l2_threshold_o,
-      cfg_l2_reset_o,
-      cfg_l2_leak_o,
-      cfg_l2_refractory_o,
-      cfg_tower_delay_o,
-      cfg_tile_delay_o,
-      cfg_veto_map_o,
-      cfg_ro_width_o,
-      cfg_ro_holdoff_o,
-      cfg_ro_override_o
-    }),
+    .active_set(`TK_PROPS_ACTIVE_SET),
     .commit_inhibit_o(commit_inhibit_o),
     .window_busy_i(window_busy_i),
     .events_in_flight_i(events_in_flight_i)
 );
+
+`undef TK_PROPS_ACTIVE_SET
 
 bind tk_fault_mgr tk_props_fault_chk u_tk_props_fault_chk (
     .clk          (clk),

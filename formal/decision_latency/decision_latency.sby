@@ -6,8 +6,8 @@ depth 100
 abc bmc3
 
 [script]
-read_slang -DTK_PROOF -I. tk_fifo.v tk_secded_dec.v tk_secded_enc.v tk_sync_2ff.v tk_tmr_reg.v tk_trigger.v tk_trigger_deadtime.v tk_trigger_engines.v tk_trigger_neural.v decision_latency_harness.sv --top decision_latency_harness
-prep -top decision_latency_harness
+read_slang -DTK_PROOF -I. tk_fifo.v tk_secded_dec.v tk_secded_enc.v tk_sync_2ff.v tk_tmr_reg.v tk_trigger.v tk_trigger_deadtime.v tk_trigger_engines.v tk_trigger_neural.v trigger_harness.sv --top trigger_harness -G LATENCY=96 -G WINDOW=1 -G CHECK_DECISION=1 -G CHECK_FLIGHT=0
+prep -top trigger_harness
 
 [files]
 rtl/tk_defs.vh
@@ -21,4 +21,4 @@ rtl/tk_trigger.v
 rtl/tk_trigger_deadtime.v
 rtl/tk_trigger_engines.v
 rtl/tk_trigger_neural.v
-formal/decision_latency/decision_latency_harness.sv
+formal/common/trigger_harness.sv

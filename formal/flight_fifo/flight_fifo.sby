@@ -6,8 +6,8 @@ depth 120
 abc bmc3
 
 [script]
-read_slang -DTK_PROOF -I. tk_fifo.v tk_secded_dec.v tk_secded_enc.v tk_sync_2ff.v tk_tmr_reg.v tk_trigger.v tk_trigger_deadtime.v tk_trigger_engines.v tk_trigger_neural.v flight_fifo_harness.sv --top flight_fifo_harness
-prep -top flight_fifo_harness
+read_slang -DTK_PROOF -I. tk_fifo.v tk_secded_dec.v tk_secded_enc.v tk_sync_2ff.v tk_tmr_reg.v tk_trigger.v tk_trigger_deadtime.v tk_trigger_engines.v tk_trigger_neural.v trigger_harness.sv --top trigger_harness -G LATENCY=255 -G WINDOW=1 -G CHECK_DECISION=0 -G CHECK_FLIGHT=1
+prep -top trigger_harness
 
 [files]
 rtl/tk_defs.vh
@@ -21,4 +21,4 @@ rtl/tk_trigger.v
 rtl/tk_trigger_deadtime.v
 rtl/tk_trigger_engines.v
 rtl/tk_trigger_neural.v
-formal/flight_fifo/flight_fifo_harness.sv
+formal/common/trigger_harness.sv

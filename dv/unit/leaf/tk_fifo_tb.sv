@@ -11,14 +11,9 @@ module tk_fifo_tb;
   localparam ILLEGAL = 0;
 `endif
 
-  reg clk;
-  string test_name;
-  wire [4:0] done;
-  integer total;
-  string first;
+  `include "tb_top.svh"
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  wire [4:0] done;
 
   tk_fifo_lane #(
       .WIDTH(8),
@@ -75,35 +70,17 @@ module tk_fifo_tb;
       .done(done[4])
   );
 
-  // Stop a hung run
   initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("FAIL %0s: watchdog expired after %0d cycles", test_name, WATCHDOG_CYCLES);
-    $fatal(1, "watchdog");
-  end
-
-  initial begin
-    if (!$value$plusargs("name=%s", test_name)) begin
-      test_name = "tk_fifo_tb";
-    end
+    start_test("tk_fifo_tb");
     $display("%0s: FIFO against a queue model, plain and with triplicated pointers%0s", test_name,
              ILLEGAL ? ", with illegal requests" : "");
     wait (&done);
-    total = u_plain4.failures + u_plain16.failures + u_tmr2.failures + u_tmr8.failures +
-        u_tmr32.failures;
-    first = "";
-    if (u_tmr32.failures != 0) first = u_tmr32.first_failure;
-    if (u_tmr8.failures != 0) first = u_tmr8.first_failure;
-    if (u_tmr2.failures != 0) first = u_tmr2.first_failure;
-    if (u_plain16.failures != 0) first = u_plain16.first_failure;
-    if (u_plain4.failures != 0) first = u_plain4.first_failure;
-    if (total == 0) begin
-      $display("PASS %0s", test_name);
-      $finish;
-    end else begin
-      $display("FAIL %0s: %0d mismatches, first: %0s", test_name, total, first);
-      $fatal(1, "test failed");
-    end
+    add_lane(u_plain4.failures, u_plain4.first_failure);
+    add_lane(u_plain16.failures, u_plain16.first_failure);
+    add_lane(u_tmr2.failures, u_tmr2.first_failure);
+    add_lane(u_tmr8.failures, u_tmr8.first_failure);
+    add_lane(u_tmr32.failures, u_tmr32.first_failure);
+    finish_test;
   end
 
 endmodule

@@ -12,15 +12,13 @@ module tk_ram_1r1w_lane #(
     output reg done
 );
 
-  `include "tb_common.svh"
-
-  // Implementation kinds, named by the stored array each one holds
-  localparam KIND_FLOPS = 0;
-  localparam KIND_MACRO = 1;
   localparam SLICE_W = 32;
-  localparam SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
-  localparam ADDR_W = $clog2(DEPTH);
-  localparam FLIPS = 8;
+
+  `include "tb_common.svh"
+  `include "tb_ram_lane.svh"
+
+  // Macro kinds, named by the stored array each one holds
+  localparam KIND_MACRO = 1;
 
   reg rd_en_i;
   reg [ADDR_W-1:0] rd_addr_i;
@@ -29,12 +27,9 @@ module tk_ram_1r1w_lane #(
   reg [ADDR_W-1:0] wr_addr_i;
   reg [WIDTH-1:0] wr_data_i;
 
-  // Array model
-  reg [WIDTH-1:0] model_mem[0:DEPTH-1];
+  // Model read data
   reg [WIDTH-1:0] model_rd_data;
   reg rd_data_known;
-  integer reads;
-  integer writes;
   integer collisions;
   integer read_after_write;
 
@@ -54,10 +49,6 @@ module tk_ram_1r1w_lane #(
 
   // Flip a stored bit through the array that the expected implementation holds, so a build
   // that picked another implementation does not compile
-  reg flip_request;
-  integer flip_address;
-  integer flip_bit;
-
   genvar s;
   generate
     if (KIND == KIND_FLOPS) begin : g_flip_flops
@@ -81,14 +72,6 @@ module tk_ram_1r1w_lane #(
       end
     end
   endgenerate
-
-  task automatic random_word(output [WIDTH-1:0] value);
-    reg [1023:0] wide;
-    begin
-      draw_wide(wide);
-      value = wide[WIDTH-1:0];
-    end
-  endtask
 
   // Drive one cycle from a falling edge, step the model at the rising edge and check at the next
   // falling edge
@@ -190,12 +173,7 @@ module tk_ram_1r1w_lane #(
     cycle(1'b0, 0, 1'b0, 0, "settle");
     cycle(1'b0, 0, 1'b0, 0, "settle");
     for (k = 0; k < FLIPS; k = k + 1) begin
-      draw_below(DEPTH, flip_address);
-      draw_below(WIDTH, flip_bit);
-      flip_request = 1'b1;
-      #1;
-      flip_request = 1'b0;
-      model_mem[flip_address][flip_bit] = ~model_mem[flip_address][flip_bit];
+      flip_random_bit;
       cycle(1'b1, flip_address, 1'b0, 0, "read of a flipped bit");
     end
 

@@ -5,14 +5,9 @@ module tk_ram_1r1w_tb;
   localparam WATCHDOG_CYCLES = 100000;
   localparam LANES = 6;
 
-  reg clk;
-  string test_name;
-  wire [LANES-1:0] done;
-  integer total;
-  string first;
+  `include "tb_top.svh"
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  wire [LANES-1:0] done;
 
   // Cover flops, the flop limit, the macro, padding and width tiling
   tk_ram_1r1w_lane #(
@@ -78,35 +73,17 @@ module tk_ram_1r1w_tb;
       .done(done[5])
   );
 
-  // Stop a hung run
   initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("FAIL %0s: watchdog expired after %0d cycles", test_name, WATCHDOG_CYCLES);
-    $fatal(1, "watchdog");
-  end
-
-  initial begin
-    if (!$value$plusargs("name=%s", test_name)) begin
-      test_name = "tk_ram_1r1w_tb";
-    end
+    start_test("tk_ram_1r1w_tb");
     $display("%0s: two-port RAM in flops and macros against an array model", test_name);
     wait (&done);
-    total = u_flops.failures + u_flops_limit.failures + u_macro.failures +
-        u_macro_rates.failures + u_macro_tiled.failures + u_macro_small.failures;
-    first = "";
-    if (u_macro_small.failures != 0) first = u_macro_small.first_failure;
-    if (u_macro_tiled.failures != 0) first = u_macro_tiled.first_failure;
-    if (u_macro_rates.failures != 0) first = u_macro_rates.first_failure;
-    if (u_macro.failures != 0) first = u_macro.first_failure;
-    if (u_flops_limit.failures != 0) first = u_flops_limit.first_failure;
-    if (u_flops.failures != 0) first = u_flops.first_failure;
-    if (total == 0) begin
-      $display("PASS %0s", test_name);
-      $finish;
-    end else begin
-      $display("FAIL %0s: %0d mismatches, first: %0s", test_name, total, first);
-      $fatal(1, "test failed");
-    end
+    add_lane(u_flops.failures, u_flops.first_failure);
+    add_lane(u_flops_limit.failures, u_flops_limit.first_failure);
+    add_lane(u_macro.failures, u_macro.first_failure);
+    add_lane(u_macro_rates.failures, u_macro_rates.first_failure);
+    add_lane(u_macro_tiled.failures, u_macro_tiled.first_failure);
+    add_lane(u_macro_small.failures, u_macro_small.first_failure);
+    finish_test;
   end
 
 endmodule

@@ -12,16 +12,14 @@ module tk_ram_sp_lane #(
     output reg done
 );
 
-  `include "tb_common.svh"
+  localparam SLICE_W = 64;
 
-  // Implementation kinds, named by the stored array each one holds
-  localparam KIND_FLOPS = 0;
+  `include "tb_common.svh"
+  `include "tb_ram_lane.svh"
+
+  // Macro kinds, named by the stored array each one holds
   localparam KIND_MACRO_64 = 1;
   localparam KIND_MACRO_512 = 2;
-  localparam SLICE_W = 64;
-  localparam SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
-  localparam ADDR_W = $clog2(DEPTH);
-  localparam FLIPS = 8;
 
   reg en_i;
   reg we_i;
@@ -29,12 +27,9 @@ module tk_ram_sp_lane #(
   reg [WIDTH-1:0] wdata_i;
   wire [WIDTH-1:0] rdata_o;
 
-  // Array model
-  reg [WIDTH-1:0] model_mem[0:DEPTH-1];
+  // Model read data
   reg [WIDTH-1:0] model_rdata;
   reg rdata_known;
-  integer reads;
-  integer writes;
 
   tk_ram_sp #(
       .DEPTH(DEPTH),
@@ -51,10 +46,6 @@ module tk_ram_sp_lane #(
 
   // Flip a stored bit through the array that the expected implementation holds, so a build
   // that picked another implementation does not compile
-  reg flip_request;
-  integer flip_address;
-  integer flip_bit;
-
   genvar s;
   generate
     if (KIND == KIND_FLOPS) begin : g_flip_flops
@@ -90,14 +81,6 @@ module tk_ram_sp_lane #(
       end
     end
   endgenerate
-
-  task automatic random_word(output [WIDTH-1:0] value);
-    reg [1023:0] wide;
-    begin
-      draw_wide(wide);
-      value = wide[WIDTH-1:0];
-    end
-  endtask
 
   // Drive one cycle from a falling edge, step the model at the rising edge and check at the next
   // falling edge
@@ -181,12 +164,7 @@ module tk_ram_sp_lane #(
 
     // Flip stored bits from outside and read them back
     for (k = 0; k < FLIPS; k = k + 1) begin
-      draw_below(DEPTH, flip_address);
-      draw_below(WIDTH, flip_bit);
-      flip_request = 1'b1;
-      #1;
-      flip_request = 1'b0;
-      model_mem[flip_address][flip_bit] = ~model_mem[flip_address][flip_bit];
+      flip_random_bit;
       cycle(1'b1, 1'b0, flip_address, "read of a flipped bit");
     end
 

@@ -5,14 +5,9 @@ module tk_ram_sp_tb;
   localparam WATCHDOG_CYCLES = 100000;
   localparam LANES = 7;
 
-  reg clk;
-  string test_name;
-  wire [LANES-1:0] done;
-  integer total;
-  string first;
+  `include "tb_top.svh"
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  wire [LANES-1:0] done;
 
   // Cover flops, the flop limit, both macros, padding and width tiling
   tk_ram_sp_lane #(
@@ -87,37 +82,18 @@ module tk_ram_sp_tb;
       .done(done[6])
   );
 
-  // Stop a hung run
   initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("FAIL %0s: watchdog expired after %0d cycles", test_name, WATCHDOG_CYCLES);
-    $fatal(1, "watchdog");
-  end
-
-  initial begin
-    if (!$value$plusargs("name=%s", test_name)) begin
-      test_name = "tk_ram_sp_tb";
-    end
+    start_test("tk_ram_sp_tb");
     $display("%0s: single-port RAM in flops and macros against an array model", test_name);
     wait (&done);
-    total = u_flops.failures + u_flops_odd.failures + u_flops_limit.failures +
-        u_weights.failures + u_macro_padded.failures + u_macro_wide.failures +
-        u_macro_deep.failures;
-    first = "";
-    if (u_macro_deep.failures != 0) first = u_macro_deep.first_failure;
-    if (u_macro_wide.failures != 0) first = u_macro_wide.first_failure;
-    if (u_macro_padded.failures != 0) first = u_macro_padded.first_failure;
-    if (u_weights.failures != 0) first = u_weights.first_failure;
-    if (u_flops_limit.failures != 0) first = u_flops_limit.first_failure;
-    if (u_flops_odd.failures != 0) first = u_flops_odd.first_failure;
-    if (u_flops.failures != 0) first = u_flops.first_failure;
-    if (total == 0) begin
-      $display("PASS %0s", test_name);
-      $finish;
-    end else begin
-      $display("FAIL %0s: %0d mismatches, first: %0s", test_name, total, first);
-      $fatal(1, "test failed");
-    end
+    add_lane(u_flops.failures, u_flops.first_failure);
+    add_lane(u_flops_odd.failures, u_flops_odd.first_failure);
+    add_lane(u_flops_limit.failures, u_flops_limit.first_failure);
+    add_lane(u_weights.failures, u_weights.first_failure);
+    add_lane(u_macro_padded.failures, u_macro_padded.first_failure);
+    add_lane(u_macro_wide.failures, u_macro_wide.first_failure);
+    add_lane(u_macro_deep.failures, u_macro_deep.first_failure);
+    finish_test;
   end
 
 endmodule

@@ -1,12 +1,14 @@
-// Decision at t0 + L for every event
+// Trigger proof harness
 
 `include "tk_defs.vh"
 
-module decision_latency_harness #(
+module trigger_harness #(
     parameter N_ENG = `TK_N_ENG,
     parameter N_OUT = `TK_N_OUT,
     parameter [`TK_LAT_W-1:0] LATENCY = 8'd96,
-    parameter [`TK_WIN_W-1:0] WINDOW = 6'd1
+    parameter [`TK_WIN_W-1:0] WINDOW = 6'd1,
+    parameter CHECK_DECISION = 1,
+    parameter CHECK_FLIGHT = 0
 ) (
     input clk,
     input evt_fire,
@@ -159,38 +161,52 @@ module decision_latency_harness #(
       .heartbeat_o      (heartbeat)
   );
 
-  // Mark the due cycle of each event by the low byte of t0 + L. An event waits fewer than
-  // 256 cycles, so marks never alias.
-  reg [255:0] due_reg;
-  wire [7:0] due_slot = evt_t0[7:0] + latency;
-  wire [7:0] now_slot = timebase_reg[7:0];
-  wire due_now = due_reg[now_slot];
+  // Assert the decision time of every event
+  generate
+    if (CHECK_DECISION != 0) begin : g_decision
+      // Mark the due cycle of each event by the low byte of t0 + L. An event waits fewer than
+      // 256 cycles, so marks never alias.
+      reg [255:0] due_reg;
+      wire [7:0] due_slot = evt_t0[7:0] + latency;
+      wire [7:0] now_slot = timebase_reg[7:0];
+      wire due_now = due_reg[now_slot];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      due_reg <= 256'd0;
-    end else begin
-      due_reg[now_slot] <= 1'b0;
-      if (evt_valid) due_reg[due_slot] <= 1'b1;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          due_reg <= 256'd0;
+        end else begin
+          due_reg[now_slot] <= 1'b0;
+          if (evt_valid) due_reg[due_slot] <= 1'b1;
+        end
+      end
+
+      // Count events not yet decided
+      reg [7:0] outstanding_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) outstanding_reg <= 8'd0;
+        else outstanding_reg <= outstanding_reg + {7'd0, evt_valid} - {7'd0, decide_stb};
+      end
+
+      // Decide exactly at t0 + L and never otherwise
+      always @(posedge clk) begin
+        if (rst_n) a_decide_on_time : assert (decide_stb == due_now);
+      end
+
+      // Decide only an outstanding event
+      always @(posedge clk) begin
+        if (rst_n) a_decide_outstanding : assert (!decide_stb || outstanding_reg != 8'd0);
+      end
     end
-  end
+  endgenerate
 
-  // Count events not yet decided
-  reg [7:0] outstanding_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) outstanding_reg <= 8'd0;
-    else outstanding_reg <= outstanding_reg + {7'd0, evt_valid} - {7'd0, decide_stb};
-  end
-
-  // Decide exactly at t0 + L and never otherwise
-  always @(posedge clk) begin
-    if (rst_n) a_decide_on_time : assert (decide_stb == due_now);
-  end
-
-  // Decide only an outstanding event
-  always @(posedge clk) begin
-    if (rst_n) a_decide_outstanding : assert (!decide_stb || outstanding_reg != 8'd0);
-  end
+  // Never fill the in-flight queue
+  generate
+    if (CHECK_FLIGHT != 0) begin : g_flight
+      always @(posedge clk) begin
+        if (rst_n) a_flight_not_full : assert (!u_dut.flight_full);
+      end
+    end
+  endgenerate
 
 endmodule
