@@ -12,6 +12,11 @@ module tk_fault_watch_chk (
     input unit_settle_o
 );
 
+  // Check only after the first reset edge, because the power-up state is random
+  logic reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire live = rst_n && reset_seen;
+
   // Count silent running cycles, and reset and settle lengths
   int silent;
   int rst_len;
@@ -26,10 +31,10 @@ module tk_fault_watch_chk (
   end
 
   a_mode_legal :
-  assert property (@(posedge clk) rst_n |-> mode != 2'd3)
+  assert property (@(posedge clk) live |-> mode != 2'd3)
   else $error("%m: illegal watch state");
   a_reset_in_settle :
-  assert property (@(posedge clk) rst_n && unit_rst_o |-> unit_settle_o)
+  assert property (@(posedge clk) live && unit_rst_o |-> unit_settle_o)
   else $error("%m: local reset outside its settle time");
 
   // Reset a unit no later than its timeout, and never earlier. The timer checks a
@@ -44,21 +49,21 @@ module tk_fault_watch_chk (
   wire timeout_steady = cfg_timeout_i == timeout_past && cfg_timeout_i == timeout_past2;
 
   a_progress :
-  assert property (@(posedge clk) rst_n && timeout_steady && mode == 2'd0 && cfg_timeout_i != 0 |-> silent < int'(cfg_timeout_i))
+  assert property (@(posedge clk) live && timeout_steady && mode == 2'd0 && cfg_timeout_i != 0 |-> silent < int'(cfg_timeout_i))
   else $error("%m: unit silent past its timeout without a reset");
   a_no_early_reset :
-  assert property (@(posedge clk) rst_n && cfg_timeout_i == timeout_past && mode == 2'd0 && !heartbeat_i && silent + 1 < int'(cfg_timeout_i) |=> !unit_rst_o)
+  assert property (@(posedge clk) live && cfg_timeout_i == timeout_past && mode == 2'd0 && !heartbeat_i && silent + 1 < int'(cfg_timeout_i) |=> !unit_rst_o)
   else $error("%m: local reset before the timeout");
 
   // Hold the reset 16 cycles and the settle 128 more
   a_reset_length :
-  assert property (@(posedge clk) rst_n |-> rst_len <= `TK_LOCAL_RST_CYCLES)
+  assert property (@(posedge clk) live |-> rst_len <= `TK_LOCAL_RST_CYCLES)
   else $error("%m: local reset longer than 16 cycles");
   a_reset_full :
-  assert property (@(posedge clk) rst_n && $fell(unit_rst_o) |-> rst_len == `TK_LOCAL_RST_CYCLES)
+  assert property (@(posedge clk) live && $fell(unit_rst_o) |-> rst_len == `TK_LOCAL_RST_CYCLES)
   else $error("%m: local reset shorter than 16 cycles");
   a_settle_length :
-  assert property (@(posedge clk) rst_n && $fell(
+  assert property (@(posedge clk) live && $fell(
       unit_settle_o
   ) |-> $past(
       settle_len

@@ -12,26 +12,33 @@ module tk_ram_1r1w_chk #(
     input [$clog2(DEPTH)-1:0] wr_addr_i
 );
 
+  // Skip the first edge after power-up: the wrapper has no reset, and its user's
+  // registers are only reset by that edge.
+  logic armed = 1'b0;
+  always @(posedge clk) armed <= 1'b1;
+
   // Give a known address on every access
   a_rd_known :
-  assert property (@(posedge clk) rd_en_i |-> !$isunknown(rd_addr_i))
+  assert property (@(posedge clk) disable iff (!armed) rd_en_i |-> !$isunknown(rd_addr_i))
   else $error("%m: unknown rd_addr_i on a read");
 
   a_wr_known :
-  assert property (@(posedge clk) wr_en_i |-> !$isunknown(wr_addr_i))
+  assert property (@(posedge clk) disable iff (!armed) wr_en_i |-> !$isunknown(wr_addr_i))
   else $error("%m: unknown wr_addr_i on a write");
 
   a_rd_range :
-  assert property (@(posedge clk) rd_en_i |-> int'(rd_addr_i) < DEPTH)
+  assert property (@(posedge clk) disable iff (!armed) rd_en_i |-> int'(rd_addr_i) < DEPTH)
   else $error("%m: rd_addr_i past DEPTH");
 
   a_wr_range :
-  assert property (@(posedge clk) wr_en_i |-> int'(wr_addr_i) < DEPTH)
+  assert property (@(posedge clk) disable iff (!armed) wr_en_i |-> int'(wr_addr_i) < DEPTH)
   else $error("%m: wr_addr_i past DEPTH");
 
   // Hold the read word while no read is made
   a_hold :
-  assert property (@(posedge clk) rd_en_i === 1'b0 |=> rd_data_o === $past(rd_data_o))
+  assert property (@(posedge clk) disable iff (!armed) rd_en_i === 1'b0 |=> rd_data_o === $past(
+      rd_data_o
+  ))
   else $error("%m: rd_data_o changed without a read");
 
 endmodule

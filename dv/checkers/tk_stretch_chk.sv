@@ -14,13 +14,13 @@ module tk_stretch_chk #(
 
   // Every delayed hit shows in the next cycle, and a clear empties the stretcher
   a_follow :
-  assert property (@(posedge clk) disable iff (!rst_n) !clear_i |=> (data_o & $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !clear_i |=> (data_o & $past(
       data_i
   )) == $past(
       data_i
   ));
   a_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_i |=> data_o == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && clear_i |=> data_o == '0);
 
 endmodule
 
