@@ -535,13 +535,21 @@ the copy. So the commit applies exactly the shadow set as it was when the
 commit was requested.
 
 After reset the configuration unit fills the shadow set with the reset values
-(STATUS.INIT_BUSY, about 450 cycles), holding every APB access with PREADY low.
+(STATUS.INIT_BUSY, 455 cycles), holding every APB access with PREADY low.
 The active set starts at the reset values.
 
 CFG_CRC holds the CRC-32 (as for messages) of the active set, taken as the 448
 shadow words in index order with reserved bits and unmapped words as zero. It
-is computed during each copy, and recomputed continuously from the active set;
-a mismatch is a configuration fault.
+is computed during each copy, and recomputed continuously from the active set.
+A mismatch is reported as a configuration fault once the CRC of two sweeps in a
+row differs from CFG_CRC, and again only after a sweep has matched.
+
+A cross-word range check (TIME_TOLERANCE, HM_HOT_OFF, HM_DEAD_OFF) refuses the
+later word, and COMMIT_REFUSED reports the first refused word. Unmapped
+addresses in the shadow range are held like mapped ones during a commit, then
+complete with PSLVERR. A mask request that arrives during a sequence always
+starts one more sequence. COMMIT_BUSY also covers mask and safe sequences, and
+safe loads count in neither half of COMMIT_COUNT. INIT_BUSY lasts 455 cycles.
 
 Modes
 ~~~~~
@@ -683,13 +691,18 @@ tag, the logs and the configuration return to their reset values.
 Registers
 ---------
 
-All registers are 32 bits at word-aligned byte addresses. Every access has at
-least one wait state, and accesses that touch memories or weights have more.
+All registers are 32 bits at word-aligned byte addresses. The access cycle of a
+transfer is the cycle before PREADY is high. A register access takes one wait
+state, and accesses that touch memories or weights take more. Reads return the
+values of the access cycle, and CNT_SNAP, the pops and CTRL.COMMIT act in it.
 An access to an unmapped address, a write to a read-only register, a write with
 PSTRB other than 0xF, or an access to a unit in local reset completes with
 PSLVERR and changes nothing. Reserved bits read as zero and ignore writes.
-Reading a write-only register returns zero. Reads return the value during the
-access cycle, before any update of that cycle.
+Reading a write-only register returns zero. An APB read of an uncorrectable
+shadow word returns the raw decoded data without PSLVERR, counts in
+CFG_ECC[31:16], sets STATUS[8] and raises a CFG_ECC fault. A local reset of the
+configuration unit keeps CTRL and the NN_* registers and withdraws an
+outstanding health or weight request.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,186 @@
+// Configuration unit checker
+
+`include "tk_defs.vh"
+
+module tk_cfg_chk (
+    input clk,
+    input rst_n,
+    input local_rst_i,
+    input s_apb_psel,
+    input s_apb_penable,
+    input s_apb_pready,
+    input s_apb_pslverr,
+    input [`TK_N_UNITS-1:0] unit_rst_i,
+    input window_busy_i,
+    input events_in_flight_i,
+    input commit_inhibit_o,
+    input flush_o,
+    input mask_apply_o,
+    input heartbeat_o,
+    input eng_sh_en,
+    input apb_sh_en,
+    input shadow_hold,
+    input init_busy,
+    input load,
+    input [2:0] commit_state,
+    input control_mismatch,
+    input rate_rd_req_o,
+    input rate_rd_ack_i,
+    input [7:0] rate_rd_addr_o,
+    input wt_req_o,
+    input wt_write_o,
+    input [`TK_WADDR_IDX_W+`TK_WADDR_ROW_W:0] wt_addr_o,
+    input l1_wt_ack_i,
+    input l2_wt_ack_i
+);
+
+  localparam [2:0] ST_INHIBIT = 3'd3;
+  localparam [2:0] ST_DRAIN = 3'd4;
+  localparam [2:0] ST_COPY = 3'd5;
+  localparam HEARTBEAT_MAX = 64;
+
+  // Check only after the first reset edge. Before it the registers hold their
+  // power-up values, which the synchronous reset has not yet cleared.
+  logic reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // APB response only in the access phase
+  a_ready_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_apb_pready |-> s_apb_psel && s_apb_penable)
+  else $error("%m: PREADY outside an access phase");
+
+  a_error_ready :
+  assert property (@(posedge clk) reset_seen && s_apb_pslverr |-> s_apb_pready)
+  else $error("%m: PSLVERR without PREADY");
+
+  a_ready_reset :
+  assert property (@(posedge clk) reset_seen && $past(!rst_n || local_rst_i) |-> !s_apb_pready)
+  else $error("%m: PREADY while the unit is in reset");
+
+  a_ready_init :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) init_busy |-> !s_apb_pready)
+  else $error("%m: PREADY during the shadow init");
+
+  // One owner of the shadow port, and no host access while it is held
+  a_shadow_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(eng_sh_en && apb_sh_en))
+  else $error("%m: engine and APB drive the shadow port together");
+
+  a_shadow_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apb_sh_en |-> !shadow_hold && !init_busy)
+  else $error("%m: APB shadow access while the shadow set is held");
+
+  // Commit sequence order
+  a_flush_single :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flush_o |=> !flush_o)
+  else $error("%m: flush longer than one cycle");
+
+  a_flush_inhibit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flush_o |-> commit_inhibit_o)
+  else $error("%m: flush outside the inhibit");
+
+  a_load_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) load |-> commit_inhibit_o && !flush_o)
+  else $error("%m: active set loaded outside the copy step");
+
+  a_apply_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mask_apply_o |-> commit_state == ST_COPY)
+  else $error("%m: mask_apply_o outside the copy step");
+
+  a_drain_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_state == ST_DRAIN && $past(
+      commit_state
+  ) == ST_INHIBIT |-> $past(
+      commit_inhibit_o
+  ) && $past(
+      commit_inhibit_o, 2
+  ))
+  else $error("%m: drain started before two cycles of inhibit");
+
+  a_copy_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_state == ST_COPY && $past(
+      commit_state
+  ) == ST_DRAIN |-> $past(
+      !window_busy_i && !events_in_flight_i
+  ))
+  else $error("%m: copy started with a window open or an event in flight");
+
+  a_settle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
+      commit_inhibit_o
+  ) |-> $past(
+      flush_o, 129
+  ))
+  else $error("%m: inhibit not released 129 cycles after the flush");
+
+  // Refresh clears a single upset in one cycle
+  a_control_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) control_mismatch |=> !control_mismatch)
+  else $error("%m: commit state triplet stayed split");
+
+  // Request and acknowledge handshakes
+  a_rate_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || local_rst_i)
+      rate_rd_req_o && !rate_rd_ack_i && !unit_rst_i[`TK_UNIT_HEALTH] |=>
+      rate_rd_req_o && $stable(
+      rate_rd_addr_o
+  ))
+  else $error("%m: rate read request dropped before its acknowledge");
+
+  a_weight_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || local_rst_i)
+      wt_req_o && !l1_wt_ack_i && !l2_wt_ack_i && !unit_rst_i[`TK_UNIT_L1] &&
+      !unit_rst_i[`TK_UNIT_L2] |=> wt_req_o && $stable(
+      wt_addr_o
+  ) && $stable(
+      wt_write_o
+  ))
+  else $error("%m: weight request dropped before its acknowledge");
+
+  // Heartbeat from the sweep
+  integer since_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n || local_rst_i || heartbeat_o) since_beat <= 0;
+    else since_beat <= since_beat + 1;
+  end
+
+  a_heartbeat :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || local_rst_i) since_beat < HEARTBEAT_MAX)
+  else $error("%m: no heartbeat for %0d cycles", HEARTBEAT_MAX);
+
+  wire unused_ok = &{1'b0, wt_write_o, unit_rst_i};
+
+endmodule
+
+bind tk_cfg tk_cfg_chk u_tk_cfg_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .local_rst_i       (local_rst_i),
+    .s_apb_psel        (s_apb_psel),
+    .s_apb_penable     (s_apb_penable),
+    .s_apb_pready      (s_apb_pready),
+    .s_apb_pslverr     (s_apb_pslverr),
+    .unit_rst_i        (unit_rst_i),
+    .window_busy_i     (window_busy_i),
+    .events_in_flight_i(events_in_flight_i),
+    .commit_inhibit_o  (commit_inhibit_o),
+    .flush_o           (flush_o),
+    .mask_apply_o      (mask_apply_o),
+    .heartbeat_o       (heartbeat_o),
+    .eng_sh_en         (eng_sh_en),
+    .apb_sh_en         (apb_sh_en),
+    .shadow_hold       (shadow_hold),
+    .init_busy         (init_busy),
+    .load              (load),
+    .commit_state      (u_commit.state_q),
+    .control_mismatch  (u_commit.unused_mismatch_control),
+    .rate_rd_req_o     (rate_rd_req_o),
+    .rate_rd_ack_i     (rate_rd_ack_i),
+    .rate_rd_addr_o    (rate_rd_addr_o),
+    .wt_req_o          (wt_req_o),
+    .wt_write_o        (wt_write_o),
+    .wt_addr_o         (wt_addr_o),
+    .l1_wt_ack_i       (l1_wt_ack_i),
+    .l2_wt_ack_i       (l2_wt_ack_i)
+);

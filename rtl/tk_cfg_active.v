@@ -1,0 +1,93 @@
+// Triplicated active configuration set
+
+`include "tk_defs.vh"
+
+module tk_cfg_active #(
+    parameter N_TILES  = `TK_N_TILES,
+    parameter N_TOWERS = `TK_N_TOWERS,
+    parameter N_CORES  = `TK_N_CORES,
+    parameter N_OUT    = `TK_N_OUT,
+    parameter N_ENG    = `TK_N_ENG
+) (
+    input clk,
+    input rst_n,
+
+    input                       load_i,
+    input [`TK_CFG_INDEX_W-1:0] load_index_i,
+    input [               31:0] load_data_i,
+    input                       load_keep_i,
+
+    input      [`TK_CFG_INDEX_W-1:0] rb_index_i,
+    output reg [               31:0] rb_word_o,
+
+    output [`TK_CFG_WORDS*32-1:0] words_o
+);
+
+  `include "tk_cfg_map.vh"
+
+  localparam WORDS = `TK_CFG_WORDS;
+
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORDS-1:0] word_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar word;
+  genvar position;
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : g_word
+      localparam [31:0] MASK = tk_cfg_mask(word);
+      localparam [31:0] KEEP = tk_cfg_keep(word);
+      localparam integer WIDTH = tk_cfg_popcount(MASK);
+      localparam [31:0] RESET_PACKED = tk_cfg_pack(tk_cfg_default(word), MASK);
+
+      if (WIDTH == 0) begin : g_unmapped
+        assign words_o[32*word+:32] = 32'd0;
+        assign word_mismatch[word]  = 1'b0;
+      end else begin : g_mapped
+        wire [31:0] word_q;
+        wire [WIDTH-1:0] packed_d;
+        wire [WIDTH-1:0] packed_q;
+        wire word_load = load_i & (load_index_i == word);
+
+        // Pack the fields into the triplet, keeping the ground overrides on a safe load
+        for (position = 0; position < 32; position = position + 1) begin : g_bit
+          localparam integer RANK = tk_cfg_rank(MASK, position);
+
+          if (MASK[position] && KEEP[position]) begin : g_kept
+            assign packed_d[RANK] = load_keep_i ? word_q[position] : load_data_i[position];
+            assign word_q[position] = packed_q[RANK];
+          end else if (MASK[position]) begin : g_field
+            assign packed_d[RANK] = load_data_i[position];
+            assign word_q[position] = packed_q[RANK];
+          end else begin : g_reserved
+            assign word_q[position] = 1'b0;
+          end
+        end
+
+        tk_tmr_reg #(
+            .WIDTH      (WIDTH),
+            .RESET_VALUE(RESET_PACKED[WIDTH-1:0])
+        ) u_word (
+            .clk       (clk),
+            .rst_n     (rst_n),
+            .load_i    (word_load),
+            .d_i       (packed_d),
+            .q_o       (packed_q),
+            .mismatch_o(word_mismatch[word])
+        );
+
+        assign words_o[32*word+:32] = word_q;
+      end
+    end
+  endgenerate
+
+  // Register the read-back word for the CRC
+  always @(posedge clk) begin
+    rb_word_o <= words_o[32*rb_index_i+:32];
+  end
+
+  // N_OUT sizes no field of the set
+  wire unused_ok = &{1'b0, N_OUT[0]};
+
+endmodule

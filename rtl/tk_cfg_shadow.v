@@ -1,0 +1,151 @@
+// Shadow set memory with SEC-DED
+
+`include "tk_defs.vh"
+
+module tk_cfg_shadow (
+    input clk,
+    input rst_n,
+
+    input                       en_i,
+    input                       we_i,
+    input [`TK_CFG_INDEX_W-1:0] index_i,
+    input [               31:0] wdata_i,
+
+    output reg        rd_valid_o,
+    output reg [31:0] rd_data_o,
+    output reg        rd_single_o,
+    output reg        rd_double_o,
+
+    output [`TK_SMALL_CNT_W-1:0] corrected_o,
+    output [`TK_SMALL_CNT_W-1:0] uncorrectable_o,
+    output                       error_seen_o
+);
+
+  `include "tk_secded_width.vh"
+
+  localparam DATA_W = 32;
+  localparam CODE_W = DATA_W + tk_secded_chk_w(DATA_W);
+  localparam DEPTH = 512;
+  localparam CNT_W = `TK_SMALL_CNT_W;
+
+  // Encode and store
+  wire [CODE_W-1:0] write_code;
+  wire [CODE_W-1:0] ram_rdata;
+
+  tk_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_enc (
+      .data_i(wdata_i),
+      .code_o(write_code)
+  );
+
+  tk_ram_sp #(
+      .DEPTH    (DEPTH),
+      .WIDTH    (CODE_W),
+      .USE_MACRO(1)
+  ) u_ram (
+      .clk    (clk),
+      .en_i   (en_i),
+      .we_i   (we_i),
+      .addr_i (index_i),
+      .wdata_i(write_code),
+      .rdata_o(ram_rdata)
+  );
+
+  // Register the macro output before decoding
+  reg              read_d1_reg;
+  reg              read_d2_reg;
+  reg [CODE_W-1:0] code_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_d1_reg <= 1'b0;
+      read_d2_reg <= 1'b0;
+    end else begin
+      read_d1_reg <= en_i & ~we_i;
+      read_d2_reg <= read_d1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_d1_reg) code_reg <= ram_rdata;
+  end
+
+  // Decode and register the word
+  wire [DATA_W-1:0] dec_data;
+  wire              dec_single;
+  wire              dec_double;
+
+  tk_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_dec (
+      .code_i      (code_reg),
+      .data_o      (dec_data),
+      .single_err_o(dec_single),
+      .double_err_o(dec_double)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_o  <= 1'b0;
+      rd_single_o <= 1'b0;
+      rd_double_o <= 1'b0;
+    end else begin
+      rd_valid_o  <= read_d2_reg;
+      rd_single_o <= read_d2_reg & dec_single & ~dec_double;
+      rd_double_o <= read_d2_reg & dec_double;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_d2_reg) rd_data_o <= dec_data;
+  end
+
+  // Count corrected and uncorrectable reads
+  wire [CNT_W-1:0] corrected_q;
+  wire [CNT_W-1:0] uncorrectable_q;
+  wire             seen_q;
+
+  // Triplet mismatch flags, watched by the bound checker
+  wire             unused_mismatch_corrected;
+  wire             unused_mismatch_uncorrectable;
+  wire             unused_mismatch_seen;
+
+  tk_tmr_reg #(
+      .WIDTH(CNT_W)
+  ) u_corrected (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (corrected_q + {{(CNT_W - 1) {1'b0}}, rd_single_o}),
+      .q_o       (corrected_q),
+      .mismatch_o(unused_mismatch_corrected)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(CNT_W)
+  ) u_uncorrectable (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (uncorrectable_q + {{(CNT_W - 1) {1'b0}}, rd_double_o}),
+      .q_o       (uncorrectable_q),
+      .mismatch_o(unused_mismatch_uncorrectable)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_seen (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (seen_q | rd_double_o),
+      .q_o       (seen_q),
+      .mismatch_o(unused_mismatch_seen)
+  );
+
+  assign corrected_o     = corrected_q;
+  assign uncorrectable_o = uncorrectable_q;
+  assign error_seen_o    = seen_q;
+
+endmodule
