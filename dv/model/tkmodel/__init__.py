@@ -1,0 +1,1 @@
+"""Tiaki-TRG transaction-level reference model."""

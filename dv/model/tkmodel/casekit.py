@@ -1,0 +1,121 @@
+# Helpers shared by the case descriptions
+
+from . import config as C
+from .events import Generator
+
+
+def setup(stim, words=(), fields=(), nn_hold=None, commit=True, margin=0):
+    """Identify the block, write configuration, commit and fix the origin."""
+    stim.rd(C.ID, 0x544B5452)
+    stim.rd(C.VERSION, 0x00010000)
+    for addr, value in words:
+        stim.wr(addr, value)
+    for addr, lsb, width, value in fields:
+        stim.field(addr, lsb, width, value)
+    if nn_hold is not None:
+        stim.wr(C.CTRL, 2 if nn_hold else 0)
+    if commit and (words or fields):
+        stim.commit()
+    return stim.begin(margin)
+
+
+def windows(window=8, acd=4, tracker=8, cal=8):
+    return (C.WINDOWS, window | acd << 8 | tracker << 16 | cal << 24)
+
+
+def generator(stim, seed=None):
+    return Generator(stim, stim.seed if seed is None else seed)
+
+
+def finish(stim, last_cycle, tail=64):
+    latency = stim.active.view().latency
+    stim.end(last_cycle + latency + tail)
+
+
+def load_weight_set(stim):
+    """Write the committed weight set over APB, with its core threshold."""
+    from .weights import read
+
+    rows, threshold = read()
+    stim.load_weights(rows)
+    return threshold
+
+
+def core_thresholds(threshold):
+    return [(C.CORE + 8 * c, 0, 16, threshold) for c in range(C.N_CORES)]
+
+
+def mask_updates(stim):
+    """Run the model on the stimulus so far and return its mask update commits."""
+    from .model import Model
+
+    saved = stim.end_cycle
+    if saved is None:
+        stim.end_cycle = max([c for c, _, _ in stim.timed] + [stim.origin]) + 4096
+    model = Model(stim).run()
+    stim.end_cycle = saved
+    return model.mask_commits
+
+
+def cover_commits(stim, commits, before=32, after=1500):
+    """Hold busy over each mask update, so that its unspecified timing changes no count."""
+    spans = []
+    for commit in commits:
+        start = commit.request - before
+        stop = commit.request + after
+        if spans and start <= spans[-1][1]:
+            spans[-1][1] = stop
+        else:
+            spans.append([start, stop])
+    for start, stop in spans:
+        stim.set_busy(start, 1)
+        stim.set_busy(stop, 0)
+    return [(a - 300, b + 300) for a, b in spans]
+
+
+def free(cycle, spans):
+    return all(not (a <= cycle < b) for a, b in spans)
+
+
+def read_mask_log(stim, model, cycle):
+    """Read and pop every mask log entry from a cycle on; returns the next free cycle."""
+    for visit, readout, bit, hot, dead, stuck in model.health.log[:32]:
+        tag, _ = model.time.at(visit)
+        head = readout | bit << 8 | hot << 9 | dead << 10 | stuck << 11 | 1 << 31
+        stim.timed_rd(cycle, C.MASKLOG_HEAD, head)
+        stim.timed_rd(cycle + 32, C.MASKLOG_TIME_LO, tag & 0xFFFFFFFF)
+        stim.timed_rd(cycle + 64, C.MASKLOG_TIME_HI, tag >> 32)
+        stim.timed_wr(cycle + 96, C.MASKLOG_POP, 0)
+        cycle += 128
+    stim.timed_rd(cycle, C.MASKLOG_STATUS, max(0, len(model.health.log) - 32) << 16, 0xFFFF003F)
+    return cycle + 32
+
+
+def hm_status(model, readout, cycle):
+    count, hot, dead, stuck = model.health.status_at(readout, cycle)
+    cfg = model.cfg_at(cycle)
+    auto = model.masks.auto_at(readout, cycle)
+    override = cfg.override[readout]
+    effective = override == C.FORCE_OFF or (override == C.AUTO and auto)
+    return count | hot << 24 | dead << 25 | stuck << 26 | auto << 27 | int(effective) << 28
+
+
+def quiet_read_cycle(readout, near):
+    """A cycle near a given one, half a sweep away from the readout's visit."""
+    return near - (near - readout) % 256 + 128
+
+
+def mix(gen, start, count, spacing, charged_every=3, jitter=0, avoid=()):
+    """Alternate gammas and charged particles over the towers; returns the last cycle used."""
+    rng = gen.rng
+    cycle = start
+    for i in range(count):
+        while not free(cycle, avoid) or not free(cycle + 300, avoid):
+            cycle += spacing
+        tower = int(rng.integers(0, C.N_TOWERS))
+        if charged_every and i % charged_every == charged_every - 1:
+            gen.charged(tower, cycle)
+        else:
+            gen.gamma(tower, cycle)
+        cycle += spacing + (int(rng.integers(0, jitter)) if jitter else 0)
+    return cycle

@@ -1,0 +1,191 @@
+# Input conditioner and health monitor
+
+from bisect import bisect_left, bisect_right
+
+from .config import AUTO, FORCE_OFF, N_RO, N_TILES
+from .intervals import merge
+
+SYNC_DELAY = 2
+SWEEP = 256
+
+
+def level_runs(changes, end):
+    """High runs [start, end) of the synchronized level s(n)."""
+    runs = []
+    level = 0
+    start = None
+    for cycle, value in changes:
+        if value and not level:
+            start = cycle + SYNC_DELAY
+        elif level and not value:
+            runs.append((start, cycle + SYNC_DELAY))
+        level = value
+    if level:
+        runs.append((start, max(end, start + 1) + SYNC_DELAY))
+    return runs
+
+
+def glitch_pulses(runs, width, holdoff):
+    """Cycles of the readout pulse p(n)."""
+    pulses = []
+    last_fire = None
+    for start, end in runs:
+        fire = start + width - 1
+        if fire >= end:
+            continue
+        if last_fire is not None and fire <= last_fire + holdoff:
+            continue
+        last_fire = fire
+        pulses.append(fire + 1)
+    return pulses
+
+
+def merge_tile(pulses_a, pulses_b, window, or_mode, masked_a, masked_b):
+    """Cycles of hit(n) for one tile; masked_x(n) says whether a readout is masked."""
+    cycles = sorted(set(pulses_a) | set(pulses_b))
+    set_a = set(pulses_a)
+    set_b = set(pulses_b)
+    last_a = last_b = None
+    hits = []
+    for n in cycles:
+        pa = n in set_a
+        pb = n in set_b
+        ma = masked_a(n)
+        mb = masked_b(n)
+        if ma and mb:
+            continue
+        if ma or mb:
+            if (pb if ma else pa):
+                hits.append(n)
+            continue
+        if or_mode:
+            hits.append(n)
+            continue
+        recent_a = pa or (last_a is not None and n <= last_a + window - 1)
+        recent_b = pb or (last_b is not None and n <= last_b + window - 1)
+        if recent_a and recent_b:
+            hits.append(n)
+            last_a = last_b = None
+        else:
+            if pa:
+                last_a = n
+            if pb:
+                last_b = n
+    return hits
+
+
+class MaskTimeline:
+    """Active auto-mask bit of each readout, changing after a copy cycle."""
+
+    def __init__(self):
+        self.changes = [[] for _ in range(N_RO)]
+
+    def set(self, readout, cycle, value):
+        self.changes[readout].append((cycle, value))
+
+    def auto_at(self, readout, cycle):
+        value = 0
+        for when, bit in self.changes[readout]:
+            if when <= cycle:
+                value = bit
+            else:
+                break
+        return value
+
+
+class HealthMonitor:
+    """Rate, hot, dead and stuck classification per readout at its visits."""
+
+    def __init__(self, cfg, runs, pulses, end, time_tag):
+        self.cfg = cfg
+        self.end = end
+        self.time_tag = time_tag
+        self.count = [0] * N_RO
+        self.last_count = [0] * N_RO
+        self.hot = [0] * N_RO
+        self.dead = [0] * N_RO
+        self.stuck = [0] * N_RO
+        self.high_time = [0] * N_RO
+        self.staged = [0] * N_RO
+        self.log = []
+        self.status_history = [[] for _ in range(N_RO)]
+        self.staged_changes = []
+        self._run(runs, pulses)
+
+    def _all_high(self, runs, low, high):
+        starts = [a for a, _ in runs]
+        i = bisect_right(starts, low) - 1
+        return i >= 0 and runs[i][1] >= high
+
+    def _run(self, runs, pulses):
+        cfg = self.cfg
+        sweeps = self.end // SWEEP + 1
+        counter = 0
+        for sweep in range(sweeps):
+            last = counter >= cfg.hm_window - 1
+            for r in range(N_RO):
+                visit = sweep * SWEEP + r
+                if visit >= self.end:
+                    break
+                p = pulses[r]
+                new = bisect_left(p, visit) - bisect_left(p, visit - SWEEP)
+                cnt = self.count[r] + new
+                before = (self.hot[r], self.dead[r], self.stuck[r])
+                if cnt >= cfg.hot_on:
+                    self.hot[r] = 1
+                if last:
+                    if cnt < cfg.hot_off:
+                        self.hot[r] = 0
+                    if cnt < cfg.dead_on:
+                        self.dead[r] = 1
+                    elif cnt >= cfg.dead_off:
+                        self.dead[r] = 0
+                    self.last_count[r] = cnt
+                    cnt = 0
+                self.count[r] = cnt
+                if visit >= SWEEP and self._all_high(runs[r], visit - SWEEP, visit):
+                    self.high_time[r] = min(self.high_time[r] + SWEEP, 1 << 24)
+                else:
+                    self.high_time[r] = 0
+                self.stuck[r] = 1 if self.high_time[r] >= cfg.stuck else 0
+                after = (self.hot[r], self.dead[r], self.stuck[r])
+                if after != before or last:
+                    self.status_history[r].append((visit, self.last_count[r]) + after)
+                bit = int(cfg.automask and cfg.override[r] == AUTO and any(after))
+                if bit != self.staged[r]:
+                    self.staged[r] = bit
+                    self.staged_changes.append((visit, r, bit))
+                    self.log.append((visit, r, bit) + after)
+            counter = 0 if last else counter + 1
+
+    def status_at(self, readout, cycle):
+        """(last count, hot, dead, stuck) during a cycle."""
+        value = (0, 0, 0, 0)
+        for visit, *rest in self.status_history[readout]:
+            if visit < cycle:
+                value = tuple(rest)
+            else:
+                break
+        return value
+
+
+def effective_mask_fn(cfg, masks, readout):
+    override = cfg.override[readout]
+    if override == FORCE_OFF:
+        return lambda n: True
+    if override != AUTO or not masks.changes[readout]:
+        return lambda n: False
+    return lambda n: bool(masks.auto_at(readout, n))
+
+
+def tile_unavailable(cfg, masks, tile, end):
+    """Intervals of the registered unavailable flag."""
+    ma = effective_mask_fn(cfg, masks, 2 * tile)
+    mb = effective_mask_fn(cfg, masks, 2 * tile + 1)
+    points = sorted({0} | {c for c, _ in masks.changes[2 * tile]} | {c for c, _ in masks.changes[2 * tile + 1]})
+    out = []
+    for i, start in enumerate(points):
+        stop = points[i + 1] if i + 1 < len(points) else end
+        if ma(start) and mb(start):
+            out.append((start + 1, stop + 1))
+    return merge(out)

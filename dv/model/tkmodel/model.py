@@ -1,0 +1,602 @@
+# Block-level transaction model
+
+from bisect import bisect_left
+
+from . import config as C
+from .crc import crc32_words
+from .frontend import (
+    HealthMonitor,
+    MaskTimeline,
+    effective_mask_fn,
+    glitch_pulses,
+    level_runs,
+    merge_tile,
+    tile_unavailable,
+)
+from .intervals import Lookup, clip, intersect, merge, shift, stretch, union
+from .links import LinkReceiver
+from .neural import TICK, NeuronLayers, encode_spikes, nn_window
+from .timetag import TimeTag
+
+SETTLE = 128
+MSG_SLOTS = 4
+MSG_HEADER = 0xE5 << 24 | 1 << 20 | 8 << 8
+
+# Commit sequence timing that the specification leaves open (see the guide)
+HOST_CHECK_CYCLES = 460
+MASK_REQUEST_CYCLES = 2
+DRAIN_START = 2
+COPY_CYCLES = 2
+
+# Output timing variants used to prove that a case does not depend on it
+OUTPUT_VARIANTS = [(1, 0), (4, 2)]
+RANDOM_WORD_BOUND = 64
+
+
+class ModelError(Exception):
+    pass
+
+
+class Event:
+    def __init__(self, t0, cfg, epoch):
+        self.t0 = t0
+        self.cfg = cfg
+        self.epoch = epoch
+        self.window = cfg.window
+        self.latency = cfg.latency
+        self.summary = 0
+        self.neural = 0
+        self.decision = t0 + cfg.latency
+        self.klass = None
+        self.fired = 0
+        self.passed = 0
+        self.message = None
+        self.tag = 0
+
+
+class Commit:
+    def __init__(self, request, host, cfg=None):
+        self.request = request
+        self.host = host
+        self.cfg = cfg
+        self.inhibit = request + (HOST_CHECK_CYCLES if host else MASK_REQUEST_CYCLES)
+        self.flush = self.inhibit + DRAIN_START + COPY_CYCLES
+        self.mask = host is False
+
+    @property
+    def copy(self):
+        return self.flush - 1
+
+
+class Model:
+    def __init__(self, stim):
+        self.stim = stim
+        self.end = stim.end_cycle
+        self.horizon = self.end + 2048
+        self.warnings = []
+
+    # Run the whole case
+    def run(self):
+        stim = self.stim
+        cfg0 = stim.active.view()
+        self.cfg0 = cfg0
+        self.time = TimeTag(
+            cfg0.time_nominal, cfg0.time_tolerance, stim.pps, [(c, v) for c, v in stim.mtime], self.horizon
+        )
+        self._conditioner_inputs()
+        self.health = HealthMonitor(cfg0, self.runs, self.pulses, self.end + 1024, self.time)
+        self._commits()
+        self._links()
+        flushes = None
+        for _ in range(3):
+            self._conditioner()
+            self._windows()
+            actual = [c.flush for c in self.commits]
+            if actual == flushes:
+                break
+            flushes = actual
+        self._neural()
+        outcomes = []
+        for variant in OUTPUT_VARIANTS:
+            outcomes.append(self._decide(variant))
+        first = outcomes[0]
+        for other in outcomes[1:]:
+            if other != first:
+                raise ModelError("expected values depend on the output timing, change the case")
+        return self
+
+    # Readout levels and pulses
+    def _conditioner_inputs(self):
+        cfg = self.cfg0
+        self.runs = []
+        self.pulses = []
+        for r in range(C.N_RO):
+            runs = level_runs(self.stim.ro[r], self.horizon)
+            self.runs.append(runs)
+            self.pulses.append(glitch_pulses(runs, cfg.width[r], cfg.holdoff[r]))
+
+    # Host commits in the timed phase and mask updates from the monitor
+    def _commits(self):
+        commits = []
+        for cycle, cfg in self.stim.timed_commits:
+            commits.append(Commit(cycle, True, cfg))
+        masks = MaskTimeline()
+        active = [0] * C.N_RO
+        staged = [0] * C.N_RO
+        changes = sorted(self.health.staged_changes)
+        i = 0
+        busy_until = -1
+        mask_commits = []
+        for sweep_end in range(255, self.end + 1024, 256):
+            while i < len(changes) and changes[i][0] <= sweep_end:
+                _, r, bit = changes[i]
+                staged[r] = bit
+                i += 1
+            if sweep_end < busy_until:
+                continue
+            if staged != active:
+                commit = Commit(sweep_end, False)
+                mask_commits.append(commit)
+                snapshot = list(staged)
+                commit.staged = snapshot
+                for r in range(C.N_RO):
+                    if snapshot[r] != active[r]:
+                        masks.set(r, commit.copy + 1, snapshot[r])
+                active = snapshot
+                busy_until = commit.flush + SETTLE + 1
+        self.masks = masks
+        self.mask_commits = mask_commits
+        self.commits = sorted(commits + mask_commits, key=lambda c: c.request)
+        self.inhibits = Lookup(merge([(c.inhibit, c.flush + SETTLE + 1) for c in self.commits]))
+
+    def _epochs(self):
+        epochs = [(0, self.cfg0)]
+        cfg = self.cfg0
+        for commit in self.commits:
+            if commit.host and commit.cfg is not None:
+                cfg = commit.cfg.view()
+            epochs.append((commit.flush + 1, cfg))
+        return epochs
+
+    def cfg_at(self, cycle):
+        current = self.cfg0
+        for start, cfg in self._epochs():
+            if start <= cycle:
+                current = cfg
+        return current
+
+    # Link receivers and tower state
+    def _links(self):
+        self.receivers = [LinkReceiver(self.stim.links[t], self.horizon) for t in range(C.N_TOWERS)]
+
+    # Merge and tile hits
+    def _conditioner(self):
+        epochs = self._epochs()
+        self.tile_hits = []
+        self.unavail = []
+        for t in range(C.N_TILES):
+            hits = []
+            for e, (start, cfg) in enumerate(epochs):
+                stop = epochs[e + 1][0] if e + 1 < len(epochs) else self.horizon
+                pa = [p for p in self.pulses[2 * t] if start <= p < stop]
+                pb = [p for p in self.pulses[2 * t + 1] if start <= p < stop]
+                if not pa and not pb:
+                    continue
+                ma = effective_mask_fn(cfg, self.masks, 2 * t)
+                mb = effective_mask_fn(cfg, self.masks, 2 * t + 1)
+                hits += merge_tile(pa, pb, cfg.ab_window, cfg.merge_or, ma, mb)
+            self.tile_hits.append([n + 1 for n in hits])
+            self.unavail.append(tile_unavailable(epochs[-1][1], self.masks, t, self.horizon))
+
+    # Condition stage of one epoch
+    def _signals(self, cfg, start, stop):
+        sig = {}
+        tracks, cal_low, cal_high, unknown = [], [], [], []
+        spike_layers, spike_cal = [], []
+        for tower in range(C.N_TOWERS):
+            d = cfg.tower_delay[tower]
+            segments = self.receivers[tower].segments
+            bits = {k: [] for k in ("unk", "lo", "hi")}
+            for i in range(8):
+                bits["x%d" % i] = []
+                bits["y%d" % i] = []
+                bits["xy%d" % i] = []
+            for j, (seg_start, state) in enumerate(segments):
+                seg_stop = segments[j + 1][0] if j + 1 < len(segments) else self.horizon
+                span = (seg_start + d, seg_stop + d)
+                if state is None:
+                    bits["unk"].append(span)
+                    continue
+                _, x, y, low, high = state
+                if low >= cfg.cal_low:
+                    bits["lo"].append(span)
+                if high >= cfg.cal_high:
+                    bits["hi"].append(span)
+                for i in range(8):
+                    if x >> i & 1:
+                        bits["x%d" % i].append(span)
+                    if y >> i & 1:
+                        bits["y%d" % i].append(span)
+                    if (x & y) >> i & 1:
+                        bits["xy%d" % i].append(span)
+            low_edge = start + d if start > 0 else 0
+            for key in bits:
+                bits[key] = clip(merge(bits[key]), low_edge, stop)
+
+            def cond(ivs, length):
+                return clip(shift(stretch(ivs, length), 1), start, stop)
+
+            coinc = [intersect(cond(bits["x%d" % i], cfg.tkr_stretch), cond(bits["y%d" % i], cfg.tkr_stretch)) for i in range(8)]
+            track = union(*[intersect(intersect(coinc[i], coinc[i + 1]), coinc[i + 2]) for i in range(6)])
+            tracks.append(track)
+            cal_low.append(cond(bits["lo"], cfg.cal_stretch))
+            cal_high.append(cond(bits["hi"], cfg.cal_stretch))
+            unknown.append(cond(bits["unk"], max(cfg.tkr_stretch, cfg.cal_stretch)))
+            spike_layers.append([bits["xy%d" % i] for i in range(8)])
+            spike_cal.append((bits["lo"], bits["hi"]))
+        tiles = []
+        tile_unav = []
+        spike_tiles = []
+        for t in range(C.N_TILES):
+            d = cfg.tile_delay[t]
+            hd = merge([(n + d, n + d + 1) for n in self.tile_hits[t] if start <= n + d < stop])
+            spike_tiles.append(hd)
+            tiles.append(clip(shift(stretch(hd, cfg.acd_stretch), 1), start, stop))
+            ua = clip(shift(self.unavail[t], d), start, stop)
+            tile_unav.append(clip(shift(stretch(ua, cfg.acd_stretch), 1), start, stop))
+        veto, unknown_veto = [], []
+        for tower in range(C.N_TOWERS):
+            members = [t for t in range(C.N_TILES) if cfg.veto_map[t] >> tower & 1]
+            veto.append(union(*[tiles[t] for t in members]))
+            unknown_veto.append(union(*[tile_unav[t] for t in members]))
+        pattern = []
+        if cfg.pattern_mask:
+            pattern = None
+            for tower in range(C.N_TOWERS):
+                if cfg.pattern_mask >> tower & 1:
+                    pattern = tracks[tower] if pattern is None else intersect(pattern, tracks[tower])
+        sig["track"] = tracks
+        sig["cal_low"] = cal_low
+        sig["cal_high"] = cal_high
+        sig["unknown"] = unknown
+        sig["tiles"] = tiles
+        sig["veto"] = veto
+        sig["unknown_veto"] = unknown_veto
+        sig["pattern"] = pattern
+        sig["spike_tiles"] = spike_tiles
+        sig["spike_layers"] = spike_layers
+        sig["spike_cal"] = spike_cal
+        return sig
+
+    def _periodic(self, cfg, flush, start, stop):
+        if not cfg.cal_period:
+            return []
+        first = flush + cfg.cal_period
+        out = []
+        n = first
+        while n < stop:
+            if n >= start:
+                out.append(n)
+            n += cfg.cal_period
+        return out
+
+    # Trigger window over every epoch
+    def _windows(self):
+        epochs = self._epochs()
+        self.events = []
+        self.epoch_signals = []
+        next_allowed = 0
+        for e, (start, cfg) in enumerate(epochs):
+            stop = epochs[e + 1][0] if e + 1 < len(epochs) else self.horizon
+            flush = self.stim.setup_flush if e == 0 else self.commits[e - 1].flush
+            sig = self._signals(cfg, start, stop)
+            periodic = self._periodic(cfg, flush, start, stop)
+            sig["periodic"] = periodic
+            self.epoch_signals.append((start, stop, cfg, sig))
+            look = {
+                key: [Lookup(x) for x in sig[key]]
+                for key in ("track", "cal_low", "cal_high", "unknown", "tiles", "veto", "unknown_veto")
+            }
+            any_track = Lookup(union(*sig["track"]))
+            any_low = Lookup(union(*sig["cal_low"]))
+            any_high = Lookup(union(*sig["cal_high"]))
+            any_unknown = Lookup(union(*sig["unknown"]))
+            any_tile = Lookup(union(*sig["tiles"]))
+            pattern = Lookup(sig["pattern"] or [])
+            rises = set()
+            if cfg.openers & 1:
+                for x in sig["track"]:
+                    rises.update(a for a, _ in x)
+            if cfg.openers & 2:
+                for x in sig["cal_low"]:
+                    rises.update(a for a, _ in x)
+            if cfg.openers & 4:
+                for x in sig["cal_high"]:
+                    rises.update(a for a, _ in x)
+            if cfg.openers & 8:
+                for x in sig["tiles"]:
+                    rises.update(a for a, _ in x)
+            if cfg.openers & 16:
+                rises.update(periodic)
+            if cfg.openers & 32 and sig["pattern"]:
+                rises.update(a for a, _ in sig["pattern"])
+            periodic_set = sorted(periodic)
+            commit_next = self.commits[e] if e < len(self.commits) else None
+            last_decision = -1
+            for n in sorted(rises):
+                if n < next_allowed or n < start or n >= stop or self.inhibits.at(n):
+                    continue
+                event = Event(n, cfg, e)
+                last_cycle = n + cfg.window - 1
+                s = 0
+                if any_track.overlaps(n, last_cycle):
+                    s |= 1 << C.TRACK
+                for tower in range(C.N_TOWERS):
+                    for r in look["track"][tower].rises_in(n, last_cycle):
+                        if look["veto"][tower].at(r):
+                            s |= 1 << C.TRACK_VETOED
+                        elif not look["unknown_veto"][tower].at(r):
+                            s |= 1 << C.TRACK_CLEAR
+                        if look["unknown_veto"][tower].at(r):
+                            s |= 1 << C.UNKNOWN_VETO
+                if any_low.overlaps(n, last_cycle):
+                    s |= 1 << C.CAL_LOW
+                if any_high.overlaps(n, last_cycle):
+                    s |= 1 << C.CAL_HIGH
+                if any_tile.overlaps(n, last_cycle):
+                    s |= 1 << C.TILE_BIT
+                i = bisect_left(periodic_set, n)
+                if i < len(periodic_set) and periodic_set[i] <= last_cycle:
+                    s |= 1 << C.PERIODIC
+                if pattern.overlaps(n, last_cycle):
+                    s |= 1 << C.PATTERN
+                if any_unknown.overlaps(n, last_cycle):
+                    s |= 1 << C.UNKNOWN_TOWER
+                if self.time.flywheel_in(n, last_cycle):
+                    s |= 1 << C.FLYWHEEL
+                event.summary = s
+                self.events.append(event)
+                next_allowed = n + cfg.window + 1
+                last_decision = max(last_decision, event.decision)
+                if commit_next is not None and n >= commit_next.inhibit:
+                    raise ModelError("window opened after the inhibit")
+            if commit_next is not None:
+                in_flight = [ev.decision for ev in self.events if ev.epoch == e and ev.t0 < commit_next.inhibit]
+                drain = max([commit_next.inhibit + DRAIN_START] + [d + 1 for d in in_flight])
+                busy = [ev for ev in self.events if ev.epoch == e and ev.t0 + ev.window >= commit_next.inhibit]
+                if busy:
+                    drain = max(drain, max(ev.t0 + ev.window + 1 for ev in busy))
+                commit_next.flush = drain + COPY_CYCLES
+                if drain > commit_next.inhibit + DRAIN_START and not commit_next.host:
+                    self.warnings.append("mask update at %d waited for events in flight" % commit_next.request)
+        self.inhibits = Lookup(merge([(c.inhibit, c.flush + SETTLE + 1) for c in self.commits]))
+
+    # Spike encoder and neuron layers
+    def _neural(self):
+        stim = self.stim
+        hold_changes = sorted(stim.nn_hold_changes)
+        epochs = self._epochs()
+
+        def held(n):
+            hold = stim.nn_hold
+            for cycle, value in hold_changes:
+                if cycle <= n:
+                    hold = value
+            cfg = self.cfg0
+            for start, c in epochs:
+                if start <= n:
+                    cfg = c
+            return bool(hold or not cfg.neural_run)
+
+        self.held = held
+        rises = [[] for _ in range(C.N_SPK)]
+        for start, stop, cfg, sig in self.epoch_signals:
+            for t in range(C.N_TILES):
+                rises[t] += [a for a, _ in sig["spike_tiles"][t]]
+            for tower in range(C.N_TOWERS):
+                for i in range(8):
+                    rises[C.N_TILES + 8 * tower + i] += [a for a, _ in sig["spike_layers"][tower][i]]
+                low, high = sig["spike_cal"][tower]
+                base = C.N_TILES + 8 * C.N_TOWERS + 2 * tower
+                rises[base] += [a for a, _ in low]
+                rises[base + 1] += [a for a, _ in high]
+        rises = [sorted(set(x)) for x in rises]
+        flushes = [c.flush for c in self.commits]
+        self.spikes, self.overflow_ticks, self.dropped = encode_spikes(rises, held, flushes, self.horizon)
+        layers = NeuronLayers(stim.weights, self.cfg0)
+        self.nn_out = {}
+        self.nn_flags = {}
+        self.l1_out = {}
+        flush_ticks = {f // TICK for f in flushes}
+        last_tick = self.horizon // TICK
+        for k in range(last_tick + 1):
+            tick_end = k * TICK + TICK - 1
+            if held(tick_end):
+                layers.clear()
+                self.nn_flags[k] = 1 << 3
+                continue
+            flags = 1 if k in self.overflow_ticks else 0
+            if flags:
+                self.nn_flags[k] = flags
+            inputs = self.spikes.get(k)
+            if k in flush_ticks:
+                layers.clear()
+            if not inputs and layers.idle():
+                continue
+            layers.set_config(self.cfg_at(tick_end))
+            out, l1 = layers.tick(inputs)
+            if out:
+                self.nn_out[k] = out
+            if l1:
+                self.l1_out[k] = l1
+        for event in self.events:
+            neural = 0
+            flags = 0
+            for k in nn_window(event.t0, event.window):
+                neural |= self.nn_out.get(k, 0)
+                flags |= self.nn_flags.get(k, 0)
+            event.neural = neural
+            event.summary |= flags << C.SPIKE_OVF
+
+    # TREADY seen by the output
+    def _tready_next(self, cycle, pessimistic):
+        policy = "ready"
+        for when, value in self.stim.tready:
+            if when <= cycle:
+                policy = value
+        if cycle >= self.end:
+            return cycle
+        nxt = [w for w, _ in self.stim.tready if w > cycle]
+        if policy == "ready":
+            return cycle
+        if policy == "random":
+            return cycle + (RANDOM_WORD_BOUND if pessimistic else 0)
+        # stalled until the next policy change
+        if not nxt:
+            return max(cycle, self.end)
+        return self._tready_next(nxt[0], pessimistic)
+
+    def _message_done(self, ready, pessimistic):
+        cycle = ready
+        for _ in range(8):
+            cycle = self._tready_next(cycle, pessimistic) + 1
+        return cycle - 1
+
+    # Decisions, deadtime and counters
+    def _decide(self, variant):
+        first_word, gap = variant
+        pessimistic = variant != OUTPUT_VARIANTS[0]
+        stim = self.stim
+        busy = []
+        level = 0
+        for cycle, value in stim.busy:
+            if value and not level:
+                busy_start = cycle + 3
+            elif level and not value:
+                busy.append((busy_start, cycle + 3))
+            level = value
+        if level:
+            busy.append((busy_start, self.horizon + 3))
+        busy_look = Lookup(merge(busy))
+        prescale = [0] * C.N_ENG
+        classes = [0] * 5
+        fired_count = [0] * C.N_ENG
+        passed_count = [0] * C.N_ENG
+        deadtime = []
+        slots = []
+        accepted = 0
+        last_done = -1
+        for event in sorted(self.events, key=lambda ev: ev.decision):
+            cfg = event.cfg
+            n = event.decision
+            dead = busy_look.at(n) or any(a + 1 <= n <= a + d for a, d in deadtime[-4:])
+            occupied = sum(1 for a, done in slots if a + 1 <= n <= done)
+            if occupied >= MSG_SLOTS:
+                dead = True
+            cond = (event.summary & 0xFFFF) | (event.neural << 16)
+            event.fired = event.passed = 0
+            if dead:
+                event.klass = C.DEAD
+            else:
+                for e in range(C.N_ENG):
+                    if cfg.eng_enable >> e & 1 and cond & cfg.require[e] == cfg.require[e] and not cond & cfg.forbid[e]:
+                        event.fired |= 1 << e
+                        if prescale[e] == 0:
+                            event.passed |= 1 << e
+                        prescale[e] = 0 if prescale[e] >= cfg.prescale[e] else prescale[e] + 1
+                for e in range(C.N_ENG):
+                    if event.fired >> e & 1:
+                        fired_count[e] += 1
+                    if event.passed >> e & 1:
+                        passed_count[e] += 1
+                flags = (event.summary >> 8) & 0x7F
+                if not event.fired:
+                    event.klass = C.NO_ENGINE
+                elif not event.passed:
+                    event.klass = C.PRESCALED
+                elif flags & cfg.policy:
+                    event.klass = C.POLICY_VETO
+                else:
+                    event.klass = C.ACCEPTED
+            classes[event.klass] += 1
+            if event.klass == C.ACCEPTED:
+                deadtime.append((n, cfg.deadtime))
+                tag, _ = self.time.at(n)
+                event.tag = tag
+                words = [
+                    MSG_HEADER,
+                    accepted,
+                    tag >> 32 & 0xFFFF,
+                    tag & 0xFFFFFFFF,
+                    event.fired | event.passed << 16,
+                    event.neural | (event.summary & 0xFFFF) << 16,
+                    cfg.latency | cfg.mode << 8,
+                ]
+                words.append(crc32_words(words))
+                event.message = words
+                accepted += 1
+                ready = max(n + first_word, last_done + 1 + gap)
+                done = self._message_done(ready, pessimistic)
+                last_done = done
+                slots.append((n, done))
+        self.prescale = prescale
+        self.classes = classes
+        self.fired_count = fired_count
+        self.passed_count = passed_count
+        self.accepted = accepted
+        # dead cycles
+        dead = list(busy)
+        dead += [(a + 1, a + d + 1) for a, d in deadtime]
+        changes = []
+        for a, done in slots:
+            changes.append((a + 1, 1))
+            changes.append((done + 1, -1))
+        changes.sort()
+        count = 0
+        full_start = None
+        for cycle, step in changes:
+            count += step
+            if count >= MSG_SLOTS and full_start is None:
+                full_start = cycle
+            elif count < MSG_SLOTS and full_start is not None:
+                dead.append((full_start, cycle))
+                full_start = None
+        dead += [(c.inhibit, c.flush + SETTLE + 1) for c in self.commits]
+        self.dead_runs = merge(dead)
+        return (
+            [(ev.t0, ev.klass, ev.fired, ev.passed) for ev in self.events],
+            [tuple(x) for x in self.dead_runs if x[0] < self.end],
+        )
+
+    # Register values at the end of the case
+    def registers(self):
+        regs = []
+        regs.append((C.EVENT_NUMBER, self.accepted, 0xFFFFFFFF))
+        for k in range(5):
+            regs.append((C.CLASS_BASE + 4 * k, self.classes[k], 0xFFFFFFFF))
+        regs.append((C.SPIKE_OVERFLOW, self.dropped, 0xFFFFFFFF))
+        regs.append((C.PPS_STATUS, (self.time.early & 0xFFFF) | (self.time.steps & 0xFFFF) << 16, 0xFFFFFFFF))
+        for e in range(C.N_ENG):
+            regs.append((C.ENG_FIRED + 4 * e, self.fired_count[e], 0xFFFFFFFF))
+            regs.append((C.ENG_PASSED + 4 * e, self.passed_count[e], 0xFFFFFFFF))
+            regs.append((C.PRESC_COUNT + 4 * e, self.prescale[e], 0xFFFF))
+        for t, rx in enumerate(self.receivers):
+            base = C.LINK_BASE + 16 * t
+            known = rx.state_at(self.horizon - 1) is not None
+            regs.append((base, int(rx.locked) | int(known) << 1 | rx.last_flags << 4, 0xF3))
+            regs.append((base + 4, (rx.crc_errors & 0xFFFF) | (rx.sync_errors & 0xFFFF) << 16, 0xFFFFFFFF))
+            regs.append((base + 8, rx.seq_errors & 0xFFFF, 0xFFFF))
+            regs.append((base + 12, rx.lock_losses & 0xFFFF, 0xFFFF))
+        cfg = self.cfg_at(self.horizon)
+        held = self.held(self.horizon - 1)
+        flywheel = self.time.flywheel_at(self.horizon - 1)
+        status = cfg.mode << 4 | int(flywheel) << 6 | int(held) << 7 | int(self.stim.refused) << 1
+        regs.append((C.STATUS, status, 0xF6))
+        final = self.stim.active
+        for commit in self.commits:
+            if commit.host and commit.cfg is not None:
+                final = commit.cfg
+        regs.append((C.CFG_CRC, final.crc(), 0xFFFFFFFF))
+        host = self.stim.setup_commits + sum(1 for c in self.commits if c.host)
+        regs.append((C.COMMIT_COUNT, host | len(self.mask_commits) << 16, 0xFFFFFFFF))
+        return regs

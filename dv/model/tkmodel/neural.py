@@ -1,0 +1,161 @@
+# Spike encoder and the two neuron layers
+
+import numpy as np
+
+from .config import N_CORES, N_NPC, N_OUT, N_SPK
+
+TICK = 16
+PEND_MAX = 3
+MEMBRANE_MIN = -32768
+MEMBRANE_MAX = 32767
+
+
+def signed6(value):
+    value &= 0x3F
+    return value - 64 if value & 0x20 else value
+
+
+def encode_row(source, weights):
+    data = source & 0xFF
+    for i, weight in enumerate(weights):
+        data |= (weight & 0x3F) << (8 + 6 * i)
+    return data
+
+
+def decode_row(data):
+    return data & 0xFF, [signed6(data >> (8 + 6 * i)) for i in range(N_NPC)]
+
+
+class WeightMemory:
+    """Stored weight rows; a row never written reads as zero."""
+
+    def __init__(self):
+        self.l1 = {}
+        self.l2 = {}
+
+    def write(self, layer, index, row, data):
+        (self.l2 if layer else self.l1)[(index, row)] = data & ((1 << 56) - 1)
+
+    def arrays(self):
+        sources = np.zeros((N_CORES, 64), dtype=np.int64)
+        w1 = np.zeros((N_CORES, 64, N_NPC), dtype=np.int64)
+        w2 = np.zeros((N_OUT, N_CORES, N_NPC), dtype=np.int64)
+        for (core, row), data in self.l1.items():
+            source, weights = decode_row(data)
+            sources[core, row] = source
+            w1[core, row] = weights
+        for (neuron, row), data in self.l2.items():
+            if row < N_CORES:
+                w2[neuron, row] = decode_row(data)[1]
+        return sources, w1, w2
+
+
+def encode_spikes(rises, held, flushes, end):
+    """Pending-count encoder over every input.
+
+    rises[i] is the sorted list of rising-edge cycles of spike input i, held(n)
+    says whether the neural path is held in cycle n. Returns the spikes per
+    tick, the ticks with an overflow and the total of dropped hits.
+    """
+    spikes = {}
+    overflow = set()
+    dropped = 0
+    flush_list = sorted(flushes)
+    for index, cycles in enumerate(rises):
+        pc = 0
+        last = -1
+        for n in list(cycles) + [None]:
+            stop = end if n is None else n
+            # drain tick ends between the last cycle and this one
+            tick_end = (last + 1) // TICK * TICK + TICK - 1
+            while pc > 0 and tick_end < stop:
+                cleared = held(tick_end) or any(last < f <= tick_end for f in flush_list)
+                if cleared:
+                    pc = 0
+                    break
+                spikes.setdefault(tick_end // TICK, set()).add(index)
+                pc -= 1
+                tick_end += TICK
+            if pc and any(last < f < stop for f in flush_list):
+                pc = 0
+            if n is None:
+                break
+            last = n
+            if held(n):
+                pc = 0
+                continue
+            a = pc + 1
+            if n % TICK == TICK - 1:
+                spikes.setdefault(n // TICK, set()).add(index)
+                a -= 1
+            if a > PEND_MAX:
+                overflow.add(n // TICK)
+                dropped += 1
+                a = PEND_MAX
+            pc = a
+    return spikes, overflow, dropped
+
+
+class NeuronLayers:
+    def __init__(self, weights, cfg):
+        self.sources, self.w1, self.w2 = weights.arrays()
+        self.cfg = cfg
+        self.v1 = np.zeros((N_CORES, N_NPC), dtype=np.int64)
+        self.rc1 = np.zeros((N_CORES, N_NPC), dtype=np.int64)
+        self.v2 = np.zeros(N_OUT, dtype=np.int64)
+        self.rc2 = np.zeros(N_OUT, dtype=np.int64)
+        self.valid_source = self.sources < N_SPK
+
+    def set_config(self, cfg):
+        self.cfg = cfg
+
+    def clear(self):
+        self.v1[:] = 0
+        self.rc1[:] = 0
+        self.v2[:] = 0
+        self.rc2[:] = 0
+
+    def idle(self):
+        return not (self.v1.any() or self.rc1.any() or self.v2.any() or self.rc2.any())
+
+    @staticmethod
+    def update(v, rc, current, leak, threshold, reset, refractory):
+        t = v - (v >> leak) + current
+        clamped = np.clip(t, MEMBRANE_MIN, MEMBRANE_MAX)
+        refr = rc > 0
+        fire = (~refr) & (clamped >= threshold)
+        new_v = np.where(refr | fire, reset, clamped)
+        new_rc = np.where(refr, rc - 1, np.where(fire, refractory, rc))
+        return new_v, new_rc, fire
+
+    def tick(self, spike_inputs):
+        cfg = self.cfg
+        vector = np.zeros(N_SPK + 1, dtype=bool)
+        if spike_inputs:
+            vector[list(spike_inputs)] = True
+        gate = vector[np.where(self.valid_source, self.sources, N_SPK)]
+        current1 = (self.w1 * gate[:, :, None]).sum(axis=1)
+        leak = np.array(cfg.core_leak)[:, None]
+        threshold = np.array(cfg.core_threshold)[:, None]
+        reset = np.array(cfg.core_reset)[:, None]
+        refractory = np.array(cfg.core_refractory)[:, None]
+        self.v1, self.rc1, fire1 = self.update(self.v1, self.rc1, current1, leak, threshold, reset, refractory)
+        current2 = (self.w2 * fire1[None, :, :]).sum(axis=(1, 2))
+        self.v2, self.rc2, fire2 = self.update(
+            self.v2, self.rc2, current2, cfg.l2_leak, cfg.l2_threshold, cfg.l2_reset, cfg.l2_refractory
+        )
+        out = 0
+        for n in range(N_OUT):
+            if fire2[n]:
+                out |= 1 << n
+        l1 = 0
+        flat = fire1.reshape(-1)
+        for i in range(flat.size):
+            if flat[i]:
+                l1 |= 1 << i
+        return out, l1
+
+
+def nn_window(t0, window):
+    """Ticks whose outputs join an event opened at t0."""
+    return range((t0 - 2) // TICK, (t0 + window - 1) // TICK + 1)

@@ -1,0 +1,215 @@
+# Case builder and event file writer
+
+from . import config as C
+from .config import Config
+from .links import LinkDriver
+from .neural import WeightMemory
+
+RESET_CYCLES = 8
+
+
+def roundup(value, step=256):
+    return (value + step - 1) // step * step
+
+
+class Stim:
+    """Everything a case drives, kept for the writer and the model."""
+
+    def __init__(self, name, seed=1):
+        self.name = name
+        self.seed = seed
+        self.setup = ["reset %d" % RESET_CYCLES]
+        self.timed = []
+        self.shadow = Config()
+        self.active = Config()
+        self.nn_hold = 0
+        self.ctrl = 0
+        self.weights = WeightMemory()
+        self.weight_rows = 0
+        self.accesses = 0
+        self.setup_commits = 0
+        self.refused = False
+        self.origin = None
+        self.end_cycle = None
+        self.ro = [[] for _ in range(C.N_RO)]
+        self.ro_level = [0] * C.N_RO
+        self.links = [LinkDriver(t) for t in range(C.N_TOWERS)]
+        self.busy = []
+        self.pps = []
+        self.mtime = []
+        self.tready = []
+        self.nn_hold_changes = []
+        self.timed_commits = []
+        self.notes = []
+        self.extra_exp = []
+        self.exact = True
+        self.setup_flush = None
+
+    # Setup phase
+    def wr(self, addr, data):
+        self.setup.append("wr %04X %X" % (addr, data & 0xFFFFFFFF))
+        self.accesses += 1
+        if addr == C.CTRL:
+            self.ctrl = data & 0x102
+            self.nn_hold = data >> 1 & 1
+        elif addr >= C.CFG_BASE:
+            if not self.shadow.write(addr, data):
+                raise ValueError("unmapped shadow address %04X" % addr)
+
+    def wr_err(self, addr, data):
+        self.setup.append("wr_err %04X %X" % (addr, data & 0xFFFFFFFF))
+        self.accesses += 1
+
+    def rd(self, addr, expect, mask=0xFFFFFFFF):
+        self.setup.append("rd %04X %X %X" % (addr, expect & 0xFFFFFFFF, mask))
+        self.accesses += 1
+
+    def rd_err(self, addr):
+        self.setup.append("rd_err %04X" % addr)
+        self.accesses += 1
+
+    def field(self, addr, lsb, width, value):
+        cfg = self.shadow.copy()
+        cfg.set_field(addr, lsb, width, value)
+        self.wr(addr, cfg.words[addr])
+
+    def write_config(self, cfg):
+        for addr, value in sorted(cfg.words.items()):
+            if value != self.shadow.words[addr]:
+                self.wr(addr, value)
+
+    def commit(self):
+        if self.shadow.check() is not None:
+            raise ValueError("shadow set would be refused at word %d" % self.shadow.check())
+        self.setup.append("commit")
+        self.active = self.shadow.copy()
+        self.setup_commits += 1
+        self.refused = False
+
+    def commit_refused(self):
+        if self.shadow.check() is None:
+            raise ValueError("shadow set passes its check")
+        self.setup.append("commit_refused")
+        self.refused = True
+
+    def weight_row(self, layer, index, row, data):
+        self.wr(C.NN_WADDR, row | index << 6 | layer << 10)
+        self.wr(C.NN_WDATA_LO, data & 0xFFFFFFFF)
+        self.wr(C.NN_WDATA_HI, data >> 32 & 0xFFFFFF)
+        self.wr(C.NN_WCMD, 1)
+        self.weights.write(layer, index, row, data)
+        self.weight_rows += 1
+
+    def load_weights(self, rows):
+        """rows: iterable of (layer, index, row, data); only non-zero rows are written."""
+        self.wr(C.CTRL, self.ctrl | 2)
+        for layer, index, row, data in rows:
+            if data:
+                self.weight_row(layer, index, row, data)
+        self.wr(C.CTRL, self.ctrl & ~2)
+
+    def begin(self, margin=0):
+        """Close the setup phase and fix the origin cycle."""
+        estimate = 1024 + 24 * self.accesses + 1536 * (self.setup_commits + self.refused) + 48 * self.weight_rows
+        self.origin = roundup(estimate + margin)
+        if self.setup_flush is None:
+            self.setup_flush = self.origin - 256
+        self.setup.append("origin %d" % self.origin)
+        return self.origin
+
+    # Timed phase
+    def _at(self, cycle, text):
+        if self.origin is None or cycle < self.origin:
+            raise ValueError("timed command before origin: %s" % text)
+        self.timed.append((cycle, len(self.timed), text))
+
+    def ro_set(self, cycle, index, level):
+        if any(c == cycle for c, _ in self.ro[index][-64:]):
+            raise ValueError("readout %d driven twice at %d" % (index, cycle))
+        self.ro[index].append((cycle, level))
+        self.ro[index].sort()
+        self.ro_level[index] = level
+        self._at(cycle, "ro %d %d" % (index, level))
+
+    def pulse(self, index, cycle, width):
+        self.ro_set(cycle, index, 1)
+        self.ro_set(cycle + width, index, 0)
+
+    def sort_readouts(self):
+        for changes in self.ro:
+            changes.sort()
+
+    def frame(self, cycle, link, flags=0, x=0, y=0, low=0, high=0, error=None):
+        self.links[link].add_frame(cycle, flags, x, y, low, high, error)
+        text = "frame %d %X %X %X %X %X" % (link, flags, x, y, low, high)
+        if error:
+            text += " " + error
+        self._at(cycle, text)
+
+    def link_off(self, cycle, link, until):
+        self.links[link].set_off(cycle, until)
+        self._at(cycle, "link %d off" % link)
+        self._at(until, "link %d on" % link)
+
+    def set_busy(self, cycle, level):
+        self.busy.append((cycle, level))
+        self._at(cycle, "busy %d" % level)
+
+    def set_pps(self, cycle, level):
+        self.pps.append((cycle, level))
+        self._at(cycle, "pps %d" % level)
+
+    def pps_pulse(self, cycle, width=4):
+        self.set_pps(cycle, 1)
+        self.set_pps(cycle + width, 0)
+
+    def mission_time(self, cycle, value):
+        self.mtime.append((cycle, value))
+        self._at(cycle, "mtime %d" % value)
+
+    def set_tready(self, cycle, policy, permille=0, seed=0):
+        self.tready.append((cycle, policy))
+        text = "tready %s" % policy
+        if policy == "random":
+            text += " %d %d" % (permille, seed)
+        self._at(cycle, text)
+
+    def timed_wr(self, cycle, addr, data):
+        self._at(cycle, "wr %04X %X" % (addr, data & 0xFFFFFFFF))
+        if addr == C.CTRL:
+            if data >> 1 & 1 != self.nn_hold_at_end():
+                self.nn_hold_changes.append((cycle, data >> 1 & 1))
+            if data & 1:
+                cfg = self.shadow.copy()
+                if cfg.check() is None:
+                    self.timed_commits.append((cycle, cfg))
+        elif addr >= C.CFG_BASE:
+            self.shadow.write(addr, data)
+
+    def nn_hold_at_end(self):
+        return self.nn_hold_changes[-1][1] if self.nn_hold_changes else self.nn_hold
+
+    def timed_rd(self, cycle, addr, expect, mask=0xFFFFFFFF):
+        self._at(cycle, "rd %04X %X %X" % (addr, expect & 0xFFFFFFFF, mask))
+
+    def upset(self, cycle, kind, every, seed):
+        self._at(cycle, "upset %s %d %d" % (kind, every, seed))
+
+    def upset_off(self, cycle):
+        self._at(cycle, "upset off")
+
+    def end(self, cycle):
+        self.end_cycle = cycle
+
+    def note(self, text):
+        self.notes.append(text)
+
+    # Writers
+    def stim_lines(self, generator):
+        lines = ["# generated by %s, case %s, seed %d" % (generator, self.name, self.seed)]
+        lines += ["# " + n for n in self.notes]
+        lines += self.setup
+        for cycle, _, text in sorted(self.timed):
+            lines.append("at %d %s" % (cycle, text))
+        lines.append("end %d" % self.end_cycle)
+        return lines

@@ -1,0 +1,95 @@
+# Long runs: upsets, acceptance under noise, random family
+
+from tkmodel import casekit
+from tkmodel import config as C
+from tkmodel.stim import Stim
+from tkmodel.model import Model
+
+
+def upset_2m(stim):
+    """Two million cycles with an upset every 1000 cycles into triplets and weight words."""
+    threshold = casekit.load_weight_set(stim)
+    origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold))
+    gen = casekit.generator(stim)
+    stim.upset(origin + 1000, "all", 1000, 4242)
+    stop = origin + 2000000
+    last = casekit.mix(gen, origin + 500, 780, 2500, charged_every=3, jitter=200)
+    stim.upset_off(min(last, stop))
+    casekit.finish(stim, max(last, stop - 1000))
+    # mismatch cycles depend on which copy the testbench hits
+    stim.skip_regs = (C.TMR_MISMATCH,)
+
+
+upset_2m.seed = 61
+
+STUCK = (10, 31, 64, 77, 100, 133, 150, 181)
+
+
+def _acceptance_events(stim, origin, seed):
+    gen = casekit.generator(stim, seed)
+    cycle = origin + 2000
+    for k in range(90):
+        gen.gamma(int(gen.rng.integers(0, 16)), cycle)
+        cycle += 1000 + int(gen.rng.integers(0, 200))
+    return gen, cycle
+
+
+def acceptance_97(stim):
+    """Eight stuck readouts and 10 kHz dark pulses; score against the clean run's accepts."""
+    words = [(C.HM_WINDOW, 16), (C.HM_STUCK, 2048)]
+    clean = Stim("acceptance_97_clean", stim.seed)
+    origin = casekit.setup(clean, words=words)
+    _, last = _acceptance_events(clean, origin, stim.seed)
+    casekit.finish(clean, last)
+    reference = Model(clean).run()
+    accepted = [ev.decision for ev in reference.events if ev.klass == C.ACCEPTED and ev.t0 >= origin]
+
+    casekit.setup(stim, words=words)
+    gen, last = _acceptance_events(stim, origin, stim.seed)
+    for r in STUCK:
+        gen.stuck(r, origin + 64)
+    others = [r for r in range(C.N_RO) if r not in STUCK]
+    gen.dark_pulses(others, 10e3, origin + 64, last)
+    casekit.finish(stim, last)
+
+    def lines(model):
+        out = ["invariant_only"]
+        out += ["score_accept %d" % n for n in accepted]
+        out.append("score_min 970")
+        return out
+
+    stim.exp_override = lines
+
+
+acceptance_97.seed = 62
+
+
+def random_case(index):
+    def build(stim):
+        rng = __import__("numpy").random.default_rng(1000 + index)
+        window = int(rng.integers(1, 33))
+        acd, tracker, cal = (int(x) for x in rng.integers(1, 33, 3))
+        latency = int(rng.integers(96, 256))
+        words = [(C.LATENCY, latency), casekit.windows(window, acd, tracker, cal)]
+        words.append((C.MERGE, int(rng.integers(1, 16)) | int(rng.integers(0, 2)) << 8))
+        words.append((C.PRESCALE, int(rng.integers(0, 3)) | int(rng.integers(0, 3)) << 16))
+        fields = [(C.TOWER + 4 * t, 0, 6, int(rng.integers(0, 49))) for t in range(C.N_TOWERS)]
+        fields += [(C.TILE + 8 * t + 4, 0, 6, int(rng.integers(0, 49))) for t in range(C.N_TILES)]
+        origin = casekit.setup(stim, words=words, fields=fields)
+        gen = casekit.generator(stim)
+        spacing = window + 2 * max(tracker, cal) + 40
+        last = casekit.mix(gen, origin + 200, 60, spacing, charged_every=int(rng.integers(2, 5)), jitter=200)
+        gen.dark_pulses(range(C.N_RO), 5e3, origin + 64, last)
+        for k in range(4):
+            start = int(rng.integers(origin + 200, last))
+            stim.set_busy(start, 1)
+            stim.set_busy(start + int(rng.integers(1, 400)), 0)
+        casekit.finish(stim, last)
+
+    build.seed = 100 + index
+    return build
+
+
+CASES = {"upset_2M": upset_2m, "acceptance_97": acceptance_97}
+for _i in range(8):
+    CASES["random_%d" % _i] = random_case(_i)
