@@ -1,0 +1,74 @@
+# Tiaki-TRG build and verification
+
+SHELL := /bin/bash
+
+BUILD ?= build
+TOP ?= tk_top
+JOBS ?= $(shell nproc)
+
+VERILATOR ?= verilator
+IVERILOG ?= iverilog
+SLANG ?= slang
+PYTHON ?= python3
+
+RTL_F := rtl/tk_top.f
+PROOF_F := rtl/tk_proof.f
+# SRAM macro models stand in for the PDK's macros in lint and simulation
+MACRO_MODELS := $(wildcard dv/models/RM_*.v)
+
+include tools/tools.mk
+
+TESTS :=
+PREBUILD :=
+-include dv/unit/*/unit.mk
+-include dv/model/model.mk
+-include dv/tb/tb.mk
+-include sw/sw.mk
+-include formal/formal.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab clean
+
+all: lint test elab
+
+# Lint every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator -Wall on the shipped build"
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module $(TOP) -f $(RTL_F) \
+		$(addprefix -v ,$(MACRO_MODELS)) dv/lint/waivers.vlt 2>&1 | tee $(BUILD)/lint/verilator.log; \
+		test $${PIPESTATUS[0]} -eq 0
+	@echo "lint: verilator -Wall on the proof build"
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module $(TOP) -f $(PROOF_F) \
+		$(addprefix -v ,$(MACRO_MODELS)) dv/lint/waivers.vlt 2>&1 | tee $(BUILD)/lint/verilator_proof.log; \
+		test $${PIPESTATUS[0]} -eq 0
+
+lint-slang:
+	@echo "lint: slang on the shipped and proof builds"
+	@mkdir -p $(BUILD)/lint
+	$(SLANG) --top $(TOP) -Irtl -f $(RTL_F) $(MACRO_MODELS) -Weverything \
+		2>&1 | tee $(BUILD)/lint/slang.log; test $${PIPESTATUS[0]} -eq 0
+	$(SLANG) --top $(TOP) -Irtl -f $(PROOF_F) $(MACRO_MODELS) -Weverything \
+		2>&1 | tee $(BUILD)/lint/slang_proof.log; test $${PIPESTATUS[0]} -eq 0
+
+# Run every registered test in parallel
+test:
+	@mkdir -p $(BUILD)/logs
+	@echo "test: building shared simulators and event files"
+	$(if $(strip $(PREBUILD)),$(MAKE) --no-print-directory -j $(JOBS) $(PREBUILD))
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) \
+		--known dv/known_failures.txt $(TESTS)
+
+test-%-only:
+	@$(MAKE) --no-print-directory test-$*
+
+# Elaborate the whole design in synthesis and refuse latches, loops and bad nets
+elab: elab-shipped elab-proof
+
+clean:
+	rm -rf $(BUILD)
+
+# Continuous integration: the README's test command
+.PHONY: ci
+ci: lint test elab mutants
