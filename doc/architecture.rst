@@ -134,3 +134,55 @@ Watchdog
 ``unit_rst_o[u]`` is high for 16 cycles, and ``unit_settle_o[u]`` covers those
 cycles and the 128 that follow. ``front_inhibit_o`` is the OR of the settle
 signals of the conditioner, link group, coincidence and trigger units.
+
+Pipeline and latency budget
+---------------------------
+
+The decision latency L (96 to 255 cycles, 192 after reset) is counted from the
+window opening cycle t0 to the accept strobe. The front end before t0 is fixed
+by the configuration alone: two synchronizer flops, the glitch filter width,
+the A/B merge register, the channel delay, the stretcher register and the
+condition register. The interface specification gives the resulting delay
+from a port to t0.
+
+The neural path works in 16-cycle ticks. The spike vector of tick k is handed
+to layer 1 at cycle 16k + 16. Layer 1 reads its 64 rows in 16 cycles and hands
+its spikes over at 16k + 38. Layer 2 reads its 16 rows and presents the output
+of tick k at exactly 16k + 60. The latest tick that overlaps an event's window
+ends at t0 + W - 1 with W at most 32, so its output is there by t0 + 91. The
+decision pipeline takes four cycles, and the accept strobe at t0 + 96 is the
+earliest that the shortest latency allows.
+
+Memories
+--------
+
+==========================  ========  ===================================  ==============================
+Memory                      Count     Shape                                Implementation
+==========================  ========  ===================================  ==============================
+Layer-1 weights             64        64 x 64, 16 rows used                IHP single-port macro
+Layer-2 weights             16        64 x 64, 16 rows used                IHP single-port macro
+Shadow configuration        1         512 x 64, 448 words of 39 bits used  IHP single-port macro
+Health rate counts          2         256 x 32, 192 words used             IHP two-port macro
+In-flight events            1         128 x 26 with SEC-DED                Flops behind tk_fifo
+Message queue               1         4 messages                           Flops
+Fault and mask logs         2         32 entries each                      Flops behind tk_fifo
+==========================  ========  ===================================  ==============================
+
+Every weight memory sets the wrapper's macro parameter, because each holds
+exactly 4,096 bits and would otherwise fall under the flop limit. The unused
+48 rows of each weight macro are kept for a second weight bank. A macro output
+is registered before any logic, since its clock-to-output time is about half
+the cycle at the slow corner.
+
+Hardening
+---------
+
+The active configuration, every counter and the time tag, the control state
+of the trigger, commit engine, watchdog and time tag, the prescale counts, the
+auto-mask and the pointers of the in-flight queue and the logs are held in
+tk_tmr_reg triplets. Each copy reloads the vote every cycle, so a single upset
+is gone after one edge and never reaches a decision. The weights, the shadow
+set and the in-flight entries are SEC-DED protected. Data pipeline registers
+are not hardened, because they flush within the decision latency. The three
+copies carry keep attributes, and a synthesis test checks that they survive as
+three flops per bit.

@@ -139,6 +139,9 @@ module tk_neuron_core #(
   // Accumulate and update each neuron
   generate
     for (i = 0; i < N_NPC; i = i + 1) begin : g_neuron
+      // Keep the accumulator, which synthesis otherwise merges into the sum
+      // stage and so chains the slot adders into the membrane sum
+      (* keep *)
       reg [ACC_W-1:0] acc_reg;
       wire [WW-1:0] w0 = gated_reg[(0*N_NPC+i)*WW+:WW];
       wire [WW-1:0] w1 = gated_reg[(1*N_NPC+i)*WW+:WW];

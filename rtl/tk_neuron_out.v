@@ -116,6 +116,9 @@ module tk_neuron_out #(
     end
   end
 
+  // Keep the accumulator, which synthesis otherwise merges into the sum
+  // stage and so chains the row adders into the membrane sum
+  (* keep *)
   reg  [ACC_W-1:0] acc_reg;
   wire [ACC_W-1:0] row_wide = {{(ACC_W - ROW_SUM_W) {row_sum[ROW_SUM_W-1]}}, row_sum};
 

@@ -63,8 +63,13 @@ module tk_neuron_update #(
   wire [SUM_W-1:0] leaked_wide = {{(SUM_W - MW) {leaked_reg[MW-1]}}, leaked_reg};
   wire [SUM_W-1:0] input_wide = {{(SUM_W - IN_W) {input_i[IN_W-1]}}, input_i};
 
-  // Select after the adder, so the late clear only drives the select
-  wire [SUM_W-1:0] sum_leaked = leaked_wide + input_wide;
+  // Select after the adder, so the late clear only drives the select. Keep
+  // the sum as a net, because synthesis otherwise moves the clear back onto
+  // the adder operand and puts the whole carry chain behind the flush.
+  (* keep *)
+  wire [SUM_W-1:0] sum_leaked;
+
+  assign sum_leaked = leaked_wide + input_wide;
   wire [SUM_W-1:0] sum_next = clear_i ? input_wide : sum_leaked;
 
   always @(posedge clk) begin

@@ -40,9 +40,12 @@ module tk_timetag (
 
   assign pps_edge = pps_sync && !pps_prev;
 
+  wire [4:0] state_mismatch;
+
   // Hold the time tag state
   wire [CYC_W-1:0] cyc;
   wire [SEC_W-1:0] sec;
+  wire [WIDE_W-1:0] count;
   wire flywheel;
   wire spacing_seen;
   wire [WIDE_W-1:0] spacing;
@@ -50,6 +53,7 @@ module tk_timetag (
   wire [SEC_W-1:0] pending_sec;
 
   reg [CYC_W-1:0] cyc_next;
+  reg [WIDE_W-1:0] count_next;
   reg [SEC_W-1:0] sec_next;
   reg flywheel_next;
   reg spacing_seen_next;
@@ -58,25 +62,147 @@ module tk_timetag (
   reg early;
   reg step;
 
-  // Compare against the nominal period and its tolerance
-  wire [WIDE_W-1:0] count_next;
+  // Compare two registered values with a balanced tree
+  function automatic at_least;
+    input [WIDE_W-1:0] a;
+    input [WIDE_W-1:0] b;
+    reg [WIDE_W-1:0] greater;
+    reg [WIDE_W-1:0] equal;
+    integer stride;
+    integer k;
+    begin
+      greater = a & ~b;
+      equal   = ~(a ^ b);
+      for (stride = 1; stride < WIDE_W; stride = stride * 2) begin
+        for (k = 0; k + stride < WIDE_W; k = k + 2 * stride) begin
+          greater[k] = greater[k+stride] | (equal[k+stride] & greater[k]);
+          equal[k]   = equal[k+stride] & equal[k];
+        end
+      end
+      at_least = greater[0] | equal[0];
+    end
+  endfunction
+
+  // Register the period limits, so that a new nominal or tolerance is used
+  // one cycle after it arrives. Copies are refreshed in every cycle, reset included.
   wire [WIDE_W-1:0] nominal;
+  wire [WIDE_W-1:0] nominal_less_one;
   wire [WIDE_W-1:0] period_min;
+  wire [WIDE_W-1:0] period_min_less_one;
   wire [WIDE_W-1:0] period_max;
   wire [WIDE_W-1:0] half_period;
-  wire [SEC_W-1:0] sec_inc;
-  wire spacing_ok;
+  wire [WIDE_W-1:0] half_less_one;
+  wire [WIDE_W-1:0] wrap_nominal;
+  wire [WIDE_W-1:0] wrap_half;
+  wire [WIDE_W-1:0] nominal_wide = {1'b0, cfg_nominal_i};
+  wire [WIDE_W-1:0] tolerance_wide = {{(WIDE_W - TOL_W) {1'b0}}, cfg_tolerance_i};
+  wire [WIDE_W-1:0] min_wide = nominal_wide - tolerance_wide;
+  wire [WIDE_W-1:0] max_wide = nominal_wide + tolerance_wide;
+  wire [WIDE_W-1:0] half_wide = {2'b00, cfg_nominal_i[CYC_W-1:1]};
 
-  assign count_next = {1'b0, cyc} + 1'b1;
-  assign nominal = {1'b0, cfg_nominal_i};
-  assign period_min = nominal - {{(WIDE_W - TOL_W) {1'b0}}, cfg_tolerance_i};
-  assign period_max = nominal + {{(WIDE_W - TOL_W) {1'b0}}, cfg_tolerance_i};
-  assign half_period = {2'b00, cfg_nominal_i[CYC_W-1:1]};
-  assign sec_inc = sec + 1'b1;
-  assign spacing_ok = spacing_seen && (spacing >= period_min) && (spacing <= period_max);
+  tk_tmr_reg #(
+      .WIDTH(9 * WIDE_W)
+  ) u_limits (
+      .clk(clk),
+      .rst_n(1'b1),
+      .load_i(1'b1),
+      .d_i({
+        nominal_wide,
+        nominal_wide - 1'b1,
+        min_wide,
+        min_wide - 1'b1,
+        max_wide,
+        half_wide,
+        half_wide - 1'b1,
+        {cfg_nominal_i, 1'b0} - 1'b1,
+        nominal_wide + half_wide - 1'b1
+      }),
+      .q_o({
+        nominal,
+        nominal_less_one,
+        period_min,
+        period_min_less_one,
+        period_max,
+        half_period,
+        half_less_one,
+        wrap_nominal,
+        wrap_half
+      }),
+      .mismatch_o(state_mismatch[2])
+  );
+
+  // Keep the compare results of the count c = cyc + 1 and of the spacing in
+  // registers, set one cycle ahead from the candidate of the next cycle
+  localparam FLAG_W = 6;
+  localparam [WIDE_W-1:0] ONE = {{(WIDE_W - 1) {1'b0}}, 1'b1};
+  localparam [WIDE_W-1:0] ZERO = {WIDE_W{1'b0}};
+
+  wire [FLAG_W-1:0] flags;
+  reg [FLAG_W-1:0] flags_next;
+  wire reach_min = flags[5];
+  wire past_max = flags[4];
+  wire reach_nominal = flags[3];
+  wire reach_half = flags[2];
+  wire spacing_ok = spacing_seen && flags[1] && flags[0];
+
+  // Flags of the restart candidates, c = 1 with spacing 0
+  wire [FLAG_W-1:0] flags_restart = {
+    at_least(ONE, period_min),
+    !at_least(period_max, ONE),
+    at_least(ONE, nominal),
+    at_least(ONE, half_period),
+    at_least(ZERO, period_min),
+    1'b1
+  };
+
+  // Flags of the first cycle after reset, from the limits not yet registered
+  wire [FLAG_W-1:0] flags_reset = {
+    at_least(ONE, min_wide),
+    !at_least(max_wide, ONE),
+    at_least(ONE, nominal_wide),
+    at_least(ONE, half_wide),
+    at_least(ZERO, min_wide),
+    1'b1
+  };
+
+  // Flags of the counting candidates, c + 1 and spacing + 1
+  wire [3:0] flags_count = {
+    at_least(count, period_min_less_one),
+    at_least(count, period_max),
+    at_least(count, nominal_less_one),
+    at_least(count, half_less_one)
+  };
+  wire [1:0] flags_wrap = {at_least(count, wrap_nominal), at_least(count, wrap_half)};
+  wire [1:0] flags_spacing = (&spacing) ? flags[1:0] : {at_least(
+      spacing, period_min_less_one
+  ), !at_least(
+      spacing, period_max
+  )};
+  wire [1:0] flags_spacing_one = {at_least(ONE, period_min), at_least(period_max, ONE)};
+
+  tk_tmr_reg #(
+      .WIDTH(FLAG_W)
+  ) u_flags (
+      .clk       (clk),
+      .rst_n     (1'b1),
+      .load_i    (1'b1),
+      .d_i       (rst_n ? flags_next : flags_reset),
+      .q_o       (flags),
+      .mismatch_o(state_mismatch[4])
+  );
+
+  // Prepare every candidate from registers
+  wire [WIDE_W-1:0] count_inc = count + 1'b1;
+  wire [ CYC_W-1:0] count_wrap = count[CYC_W-1:0] - nominal[CYC_W-1:0];
+  wire [WIDE_W-1:0] count_wrap_inc = count - nominal_less_one;
+  wire [WIDE_W-1:0] count_one = {{(WIDE_W - 1) {1'b0}}, 1'b1};
+  wire [ SEC_W-1:0] sec_inc = sec + 1'b1;
+  wire [ SEC_W-1:0] sec_restart = pending_valid ? pending_sec : sec_inc;
 
   always @(*) begin
-    cyc_next = count_next[CYC_W-1:0];
+    cyc_next = count[CYC_W-1:0];
+    count_next = count_inc;
+    flags_next = {flags_count, flags_restart[1:0]};
     sec_next = sec;
     flywheel_next = flywheel;
     spacing_seen_next = 1'b0;
@@ -85,21 +211,28 @@ module tk_timetag (
     early = 1'b0;
     step = 1'b0;
     if (!flywheel) begin
-      if (pps_edge && count_next >= period_min) begin
-        restart  = 1'b1;
+      if (pps_edge && reach_min) begin
+        restart = 1'b1;
         cyc_next = {CYC_W{1'b0}};
-        sec_next = pending_valid ? pending_sec : sec_inc;
+        count_next = count_one;
+        flags_next = flags_restart;
+        sec_next = sec_restart;
       end else if (pps_edge) begin
         early = 1'b1;
-      end else if (count_next > period_max) begin
+      end else if (past_max) begin
         flywheel_next = 1'b1;
-        cyc_next = count_next[CYC_W-1:0] - cfg_nominal_i;
+        cyc_next = count_wrap;
+        count_next = count_wrap_inc;
+        flags_next = {2'b00, flags_wrap, flags_restart[1:0]};
         sec_next = sec_inc;
       end
     end else begin
       // Run at the nominal period and measure the spacing between edges
-      if (count_next >= nominal) begin
+      flags_next[1:0] = flags_spacing;
+      if (reach_nominal) begin
         cyc_next = {CYC_W{1'b0}};
+        count_next = count_one;
+        flags_next[5:2] = flags_restart[5:2];
         sec_next = sec_inc;
       end
       spacing_seen_next = spacing_seen;
@@ -109,9 +242,11 @@ module tk_timetag (
         step = 1'b1;
         flywheel_next = 1'b0;
         cyc_next = {CYC_W{1'b0}};
+        count_next = count_one;
+        flags_next = flags_restart;
         if (pending_valid) begin
           sec_next = pending_sec;
-        end else if (count_next >= half_period) begin
+        end else if (reach_half) begin
           sec_next = sec_inc;
         end else begin
           sec_next = sec;
@@ -121,6 +256,7 @@ module tk_timetag (
       end else if (pps_edge) begin
         spacing_seen_next = 1'b1;
         spacing_next = {{(WIDE_W - 1) {1'b0}}, 1'b1};
+        flags_next[1:0] = flags_spacing_one;
       end
     end
   end
@@ -141,7 +277,6 @@ module tk_timetag (
   end
 
   // Triplicate the time tag state
-  wire [1:0] state_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(CYC_W + SEC_W)
@@ -152,6 +287,18 @@ module tk_timetag (
       .d_i       ({sec_next, cyc_next}),
       .q_o       ({sec, cyc}),
       .mismatch_o(state_mismatch[0])
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(WIDE_W),
+      .RESET_VALUE({{(WIDE_W - 1) {1'b0}}, 1'b1})
+  ) u_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (count_next),
+      .q_o       (count),
+      .mismatch_o(state_mismatch[3])
   );
 
   tk_tmr_reg #(

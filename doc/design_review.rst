@@ -1,0 +1,103 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second set of cases was found later by
+reading the plan. Each finding below was worked through as a concrete case,
+the plan was changed, and the last column names the test, assertion or run
+that covers it. Test names are the names that ``make test`` prints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Openers were levels. A calorimeter flag held for a whole frame with W = 4 opened three windows, so one photon got three decisions.
+     - High
+     - Every opener source is edge-detected on its own after stretching.
+     - coinc_directed (one window per particle for all 32 x 32 window and stretch settings), tb_one_particle_* cases, formal decision_latency
+   * - 2
+     - W = 1 and L = 255 with a window every cycle put about 250 events into a 128-entry in-flight queue.
+     - High
+     - One re-arm cycle follows each window, so events are at least W + 1 apart and 128 entries suffice.
+     - coinc_directed (openers every cycle, events W + 1 apart), trigger_latency (127 events in flight), the never-full assertion in tk_trigger_chk, tb_min_spacing, formal flight_fifo (bounded, see known issues)
+   * - 3
+     - A commit made every cycle from its start dead, so events already in flight were decided dead and the loss was counted twice.
+     - High
+     - Window inhibition does not make an event in flight dead. Those events are decided on the old configuration.
+     - tb_commit_in_flight, cfg_commit
+   * - 4
+     - Auto-mask and host configuration shared one commit of the whole shadow set, so a half-written host shadow went live with a mask change, or a host commit undid the auto-mask.
+     - High
+     - The monitor keeps its own triplicated auto-mask. A host commit copies the shadow set only, a mask update applies only the staged mask, and requests on one cycle share one sequence.
+     - health_mon, cfg_commit (host commit and mask request on one cycle), tb_hot_readout
+   * - 5
+     - The output unit waiting on TREADY, or a silent link, stopped its heartbeat, and the watchdog reset it in mid-message.
+     - High
+     - Heartbeats come from internal progress that does not depend on inputs. TVALID never falls before a handshake.
+     - evt_out (TREADY held low, heartbeat gap measured), link_rx (silent link), fault_mgr, tb_backpressure
+   * - 6
+     - A local reset of the trigger unit lost the in-flight events, and a reset of the coincidence unit let a cleared delay line read as no hit.
+     - High
+     - The in-flight queue and its timer survive a trigger reset. Windows are inhibited during and after front-end and trigger resets, and tiles and towers read unknown until the unit settles.
+     - trigger_latency (local resets with events in flight), coinc_directed (local reset inside an open window), tb_local_reset_trigger, tb_local_reset_coinc
+   * - 7
+     - Spike overflow and weight errors arose after the event's flags had entered the in-flight queue, so a corrupt neural vector was accepted unflagged.
+     - Medium
+     - Neural flags travel per tick with the layer-2 output and join the event with its neural vector.
+     - neural (overflow flag per tick), tb_storm, tb_upset
+   * - 8
+     - The neural window was taken from t0, but the encoder bins earlier, so about one event in eight lost its own tick.
+     - Medium
+     - The neural window is the ticks that overlap t0 - p to t0 + W - 1, with p = 2.
+     - tb_neural (t0 on every tick phase), trigger_latency
+   * - 9
+     - After a PPS outage a clock 20 ppm fast drifted out of tolerance and every returning pulse was ignored as early, forever.
+     - Medium
+     - While flywheeling, two pulses at the nominal spacing re-acquire whatever the phase.
+     - counters (PPS outage on a drifting clock, 18 re-acquisitions), tb_pps
+   * - 10
+     - OR merge with the veto ORed over the whole window gave 5 to 11 percent accidental vetoes at a 10 kHz dark rate.
+     - Medium
+     - AND merge is the science default, and the veto is sampled on the track's rising cycle.
+     - input_cond (AND and OR merge), coinc_directed (veto sampled on the track's rising cycle), tb_acceptance_97
+   * - 11
+     - A stuck readout classified only at window ends, plus the sweep and a commit, was masked about 480 cycles after the second window.
+     - Medium
+     - Stuck is found at every sweep visit and hot as soon as the count reaches hot-on. The rate window must exceed the sweep plus the longest commit.
+     - health_mon (hot at exactly HOT_ON, stuck at every visit), tb_hot_readout, tb_stuck_readout
+   * - 12
+     - The weight memories are exactly 4,096 bits, so the rule "macros above 4,096 bits" made all 80 of them flops.
+     - Medium
+     - A per-instance parameter selects the macro, and every weight memory sets it.
+     - make synth (the summary counts 80 weight macros and fails otherwise)
+   * - 13
+     - Synthesis can merge the three copies of a triplicated register, which share clock, reset and next value, and reduce the voter to a wire. Every RTL test still passes.
+     - High
+     - The copies carry keep attributes, synthesis is told to keep them, and a test synthesizes the register and counts three flops per bit.
+     - leaf_tmr_keep (three flops per bit after synthesis), make synth (every triplicated bit checked)
+   * - 14
+     - An upset in a stored t0 of the in-flight queue moved its due time into the past, so the head never left and every later decision was missed.
+     - High
+     - In-flight entries are stored with SEC-DED, the pointers are triplicated, and the head leaves when due or overdue.
+     - trigger_upset (upsets in stored entries, the head and pointer copies, every decision on time)
+   * - 15
+     - APB writes during a commit let words of the next configuration into the active set, past the range check.
+     - High
+     - Shadow accesses wait with PREADY low from the commit request until the copy ends.
+     - cfg_commit (a shadow write queued behind the commit completes after the copy, and the older value is applied)
+   * - 16
+     - A local reset of the coincidence unit cleared an open window, so its event was never decided.
+     - High
+     - The window timer, t0 and summary are cleared only by the global reset. The window closes on time with the unknown flags set.
+     - coinc_directed (local reset at +1, +5, +31 and +32 into a 32-cycle window), tb_local_reset_coinc
+   * - 17
+     - A local reset of the event output lost the cut message and the messages of events accepted during the reset.
+     - High
+     - Output reset and settle count as dead, the message queue survives the reset, a cut message is closed with an abort word and sent again, and its slot is freed only after the complete message.
+     - evt_out_reset (150 abort words and resends, no message lost), tb_local_reset_evt_out
