@@ -323,13 +323,34 @@ module tk_health_mon #(
     end
   end
 
-  // Add the pre-count to the window count, step the high time
-  wire [WORD_W-1:0] add_word = add_fresh_reg ? {WORD_W{1'b0}} : ram_q_reg;
-  wire [RATE_W:0] add_sum = {1'b0, add_word[CUR_LSB+:RATE_W]} + {{(RATE_W + 1 - PRE_W) {1'b0}}, add_pre_reg};
-  wire [RATE_W-1:0] add_count = add_sum[RATE_W] ? RATE_MAX : add_sum[RATE_W-1:0];
-  wire [HIGH_W-1:0] add_high_old = add_word[HIGH_LSB+:HIGH_W];
+  // Add the pre-count to the window count, step the high time. Split the
+  // saturating add at the pre-count width, so the low carry only selects the
+  // upper bits or their increment, and apply the fresh start last, so it
+  // stays off the carry chain.
+  wire [RATE_W-1:0] word_count = ram_q_reg[CUR_LSB+:RATE_W];
+  wire [PRE_W:0] low_sum = {1'b0, word_count[PRE_W-1:0]} + {1'b0, add_pre_reg};
+  wire [RATE_W-PRE_W-1:0] upper = word_count[RATE_W-1:PRE_W];
+  wire [RATE_W-PRE_W-1:0] upper_inc = upper + 1'b1;
+  wire upper_full = &upper;
+  reg [RATE_W-1:0] add_count;
+
+  always @* begin
+    if (add_fresh_reg) begin
+      add_count = {{(RATE_W - PRE_W) {1'b0}}, add_pre_reg};
+    end else if (!low_sum[PRE_W]) begin
+      add_count = {upper, low_sum[PRE_W-1:0]};
+    end else if (upper_full) begin
+      add_count = RATE_MAX;
+    end else begin
+      add_count = {upper_inc, low_sum[PRE_W-1:0]};
+    end
+  end
+
+  wire [HIGH_W-1:0] add_high_old = ram_q_reg[HIGH_LSB+:HIGH_W];
   wire [HIGH_W-1:0] add_high_inc = (add_high_old == HIGH_MAX) ? HIGH_MAX : add_high_old + 16'd1;
-  wire [HIGH_W-1:0] add_high = add_all_high_reg ? add_high_inc : {HIGH_W{1'b0}};
+  wire [HIGH_W-1:0] add_high_step = add_fresh_reg ? {{(HIGH_W - 1) {1'b0}}, 1'b1} : add_high_inc;
+  wire [HIGH_W-1:0] add_high = add_all_high_reg ? add_high_step : {HIGH_W{1'b0}};
+  wire [RATE_W-1:0] add_last = add_fresh_reg ? {RATE_W{1'b0}} : ram_q_reg[LAST_LSB+:RATE_W];
 
   // Classification stage registers
   reg [RATE_W-1:0] class_count_reg;
@@ -355,7 +376,7 @@ module tk_health_mon #(
     if (add_valid_reg) begin
       class_idx_reg <= add_idx_reg;
       class_count_reg <= add_count;
-      class_prev_last_reg <= add_word[LAST_LSB+:RATE_W];
+      class_prev_last_reg <= add_last;
       class_high_reg <= add_high;
       class_hot_reg <= add_hot_reg;
       class_dead_reg <= add_dead_reg;

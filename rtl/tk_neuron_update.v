@@ -47,9 +47,22 @@ module tk_neuron_update #(
     end
   end
 
-  // Leak term v - (v >>> k), always within the membrane range
+  // Shift the membrane a cycle ahead of the leak subtract. The membrane
+  // changes only in the update cycle or a clear, and the next calc cycle is
+  // many cycles later, so leaked_reg still settles well before it is summed.
+  reg [MW-1:0] shifted_reg;
   wire signed [MW-1:0] shifted = $signed(membrane_reg) >>> leak_reg;
-  wire [MW-1:0] leaked = membrane_reg - shifted;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_i) begin
+      shifted_reg <= {MW{1'b0}};
+    end else begin
+      shifted_reg <= $unsigned(shifted);
+    end
+  end
+
+  // Leak term v - (v >>> k), always within the membrane range
+  wire [MW-1:0] leaked = membrane_reg - shifted_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear_i) begin

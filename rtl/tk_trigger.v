@@ -176,6 +176,21 @@ module tk_trigger #(
       .mismatch_o(head_t0_mismatch)
   );
 
+  // Keep the time base of this cycle in a register, loaded with the input
+  // plus one. The time base advances by exactly one every cycle, so this
+  // takes the late time base input off the path through the due check into
+  // the queue write enables. Only the first cycle after reset differs, while
+  // the queue is still empty.
+  reg [T0_W-1:0] timebase_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timebase_reg <= {T0_W{1'b0}};
+    end else begin
+      timebase_reg <= timebase_i[T0_W-1:0] + 1'b1;
+    end
+  end
+
   // Check the head for its due cycle
   wire [ENTRY_W-1:0] head_entry;
   wire head_single_err;
@@ -196,7 +211,7 @@ module tk_trigger #(
 
   assign head_t0 = head_entry[SUM_W+:T0_W];
   assign head_summary = head_entry[SUM_W-1:0];
-  assign head_age = timebase_i[T0_W-1:0] - head_t0_early;
+  assign head_age = timebase_reg - head_t0_early;
   assign due_age = cfg_latency_i - LEAD;
   assign head_due = head_age >= {1'b0, due_age};
 
