@@ -12,12 +12,13 @@ module tk_counters_count #(
 );
 
   localparam HIGH_W = WIDTH - INC_W;
-  localparam PREFIX_W = HIGH_W - 1;
-  localparam LEVELS = (PREFIX_W > 1) ? $clog2(PREFIX_W) : 1;
+  localparam CHUNK_W = 8;
+  localparam CHUNKS = (HIGH_W + CHUNK_W - 1) / CHUNK_W;
+  localparam PAD_W = CHUNKS * CHUNK_W - HIGH_W;
 
   generate
-    if (HIGH_W < 2) begin : g_bad_width
-      $error("tk_counters_count needs WIDTH of at least INC_W + 2");
+    if (CHUNKS < 2 || PAD_W < 1) begin : g_bad_width
+      $error("tk_counters_count needs WIDTH - INC_W from 9 to 8 * n - 1");
     end
   endgenerate
 
@@ -25,36 +26,37 @@ module tk_counters_count #(
   wire [INC_W:0] low_sum = {1'b0, count_o[INC_W-1:0]} + {1'b0, inc_i};
   wire carry = low_sum[INC_W];
 
-  // Precompute high + 1 from the register alone with a prefix AND, so the
-  // late increment only selects between two ready values
-  wire [HIGH_W-1:0] high = count_o[WIDTH-1:INC_W];
-  wire [(LEVELS+1)*PREFIX_W-1:0] prefix;
-  wire [PREFIX_W-1:0] all_ones;
-  // Keep the incremented word as a net. Without it synthesis folds the late
-  // carry back into the prefix and builds a ripple chain behind the decision.
+  // Step the high bits in chunks of eight. Each chunk flags all ones and
+  // precomputes its own increment from the register, so the late carry only
+  // gates a short AND of chunk flags and a select. The nets are kept because
+  // synthesis otherwise folds them back into one ripple chain behind the carry.
+  wire [CHUNKS*CHUNK_W-1:0] high = {{PAD_W{1'b0}}, count_o[WIDTH-1:INC_W]};
   (* keep *)
-  wire [HIGH_W-1:0] high_plus_one;
+  wire [CHUNKS-2:0] chunk_full;
+  (* keep *)
+  wire [CHUNKS*CHUNK_W-1:0] chunk_plus_one;
+  wire [CHUNKS-1:0] chunk_step;
+  wire [CHUNKS*CHUNK_W-1:0] high_next;
 
-  assign prefix[PREFIX_W-1:0] = high[PREFIX_W-1:0];
-
-  genvar level;
-  genvar i;
+  genvar j;
 
   generate
-    for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
-      for (i = 0; i < PREFIX_W; i = i + 1) begin : g_bit
-        if (i >= (1 << (level - 1))) begin : g_join
-          assign prefix[level*PREFIX_W+i] =
-              prefix[(level-1)*PREFIX_W+i] & prefix[(level-1)*PREFIX_W+i-(1<<(level-1))];
-        end else begin : g_pass
-          assign prefix[level*PREFIX_W+i] = prefix[(level-1)*PREFIX_W+i];
-        end
+    for (j = 0; j < CHUNKS; j = j + 1) begin : g_chunk
+      if (j < CHUNKS - 1) begin : g_full
+        assign chunk_full[j] = &high[j*CHUNK_W+:CHUNK_W];
       end
+      assign chunk_plus_one[j*CHUNK_W+:CHUNK_W] = high[j*CHUNK_W+:CHUNK_W] + 1'b1;
+      if (j == 0) begin : g_first
+        assign chunk_step[j] = carry;
+      end else begin : g_next
+        assign chunk_step[j] = carry & (&chunk_full[j-1:0]);
+      end
+      assign high_next[j*CHUNK_W+:CHUNK_W] =
+          chunk_step[j] ? chunk_plus_one[j*CHUNK_W+:CHUNK_W] : high[j*CHUNK_W+:CHUNK_W];
     end
   endgenerate
 
-  assign all_ones = prefix[LEVELS*PREFIX_W+:PREFIX_W];
-  assign high_plus_one = high ^ {all_ones, 1'b1};
+  wire unused_pad = ^high_next[CHUNKS*CHUNK_W-1:HIGH_W];
 
   tk_tmr_reg #(
       .WIDTH(WIDTH)
@@ -62,7 +64,7 @@ module tk_counters_count #(
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       ({carry ? high_plus_one : high, low_sum[INC_W-1:0]}),
+      .d_i       ({high_next[HIGH_W-1:0], low_sum[INC_W-1:0]}),
       .q_o       (count_o),
       .mismatch_o(mismatch_o)
   );

@@ -96,9 +96,74 @@ module tk_timetag (
   wire [WIDE_W-1:0] wrap_half;
   wire [WIDE_W-1:0] nominal_wide = {1'b0, cfg_nominal_i};
   wire [WIDE_W-1:0] tolerance_wide = {{(WIDE_W - TOL_W) {1'b0}}, cfg_tolerance_i};
-  wire [WIDE_W-1:0] min_wide = nominal_wide - tolerance_wide;
-  wire [WIDE_W-1:0] max_wide = nominal_wide + tolerance_wide;
   wire [WIDE_W-1:0] half_wide = {2'b00, cfg_nominal_i[CYC_W-1:1]};
+  wire [WIDE_W-1:0] min_wide;
+  wire [WIDE_W-1:0] max_wide;
+  wire [WIDE_W-1:0] nominal_less_one_wide;
+  wire [WIDE_W-1:0] min_less_one_wide;
+  wire [WIDE_W-1:0] half_less_one_wide;
+  wire [WIDE_W-1:0] wrap_half_wide;
+
+  // Split every wide sum in two halves with a carry select. The halves are
+  // kept, because synthesis otherwise rebuilds each sum as one ripple chain.
+  localparam ADDS = 11;
+  localparam LOW_W = WIDE_W / 2;
+  localparam HIGH_W = WIDE_W - LOW_W;
+
+  wire [ADDS*WIDE_W-1:0] add_a;
+  wire [ADDS*WIDE_W-1:0] add_b;
+  wire [ADDS-1:0] add_carry;
+  wire [ADDS*WIDE_W-1:0] add_sum;
+
+  genvar add;
+
+  generate
+    for (add = 0; add < ADDS; add = add + 1) begin : g_add
+      wire [WIDE_W-1:0] a = add_a[add*WIDE_W+:WIDE_W];
+      wire [WIDE_W-1:0] b = add_b[add*WIDE_W+:WIDE_W];
+      (* keep *)
+      wire [LOW_W:0] low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + {{LOW_W{1'b0}}, add_carry[add]};
+      (* keep *)
+      wire [HIGH_W-1:0] high = a[WIDE_W-1:LOW_W] + b[WIDE_W-1:LOW_W];
+      (* keep *)
+      wire [HIGH_W-1:0] high_plus_one = a[WIDE_W-1:LOW_W] + b[WIDE_W-1:LOW_W] + 1'b1;
+      assign add_sum[add*WIDE_W+:WIDE_W] = {low[LOW_W] ? high_plus_one : high, low[LOW_W-1:0]};
+    end
+  endgenerate
+
+  // Form the limits from the configuration, N - T as N + ~T + 1 and
+  // N + N / 2 - 1 from its carry-save form
+  localparam [WIDE_W-1:0] ALL_ONES = {WIDE_W{1'b1}};
+
+  assign add_a[0*WIDE_W+:WIDE_W] = nominal_wide;
+  assign add_b[0*WIDE_W+:WIDE_W] = ALL_ONES;
+  assign add_carry[0] = 1'b0;
+  assign nominal_less_one_wide = add_sum[0*WIDE_W+:WIDE_W];
+
+  assign add_a[1*WIDE_W+:WIDE_W] = nominal_wide;
+  assign add_b[1*WIDE_W+:WIDE_W] = ~tolerance_wide;
+  assign add_carry[1] = 1'b1;
+  assign min_wide = add_sum[1*WIDE_W+:WIDE_W];
+
+  assign add_a[2*WIDE_W+:WIDE_W] = nominal_wide;
+  assign add_b[2*WIDE_W+:WIDE_W] = ~tolerance_wide;
+  assign add_carry[2] = 1'b0;
+  assign min_less_one_wide = add_sum[2*WIDE_W+:WIDE_W];
+
+  assign add_a[3*WIDE_W+:WIDE_W] = nominal_wide;
+  assign add_b[3*WIDE_W+:WIDE_W] = tolerance_wide;
+  assign add_carry[3] = 1'b0;
+  assign max_wide = add_sum[3*WIDE_W+:WIDE_W];
+
+  assign add_a[4*WIDE_W+:WIDE_W] = half_wide;
+  assign add_b[4*WIDE_W+:WIDE_W] = ALL_ONES;
+  assign add_carry[4] = 1'b0;
+  assign half_less_one_wide = add_sum[4*WIDE_W+:WIDE_W];
+
+  assign add_a[5*WIDE_W+:WIDE_W] = ~(nominal_wide ^ half_wide);
+  assign add_b[5*WIDE_W+:WIDE_W] = {nominal_wide[WIDE_W-2:0] | half_wide[WIDE_W-2:0], 1'b0};
+  assign add_carry[5] = 1'b0;
+  assign wrap_half_wide = add_sum[5*WIDE_W+:WIDE_W];
 
   tk_tmr_reg #(
       .WIDTH(9 * WIDE_W)
@@ -108,14 +173,14 @@ module tk_timetag (
       .load_i(1'b1),
       .d_i({
         nominal_wide,
-        nominal_wide - 1'b1,
+        nominal_less_one_wide,
         min_wide,
-        min_wide - 1'b1,
+        min_less_one_wide,
         max_wide,
         half_wide,
-        half_wide - 1'b1,
-        {cfg_nominal_i, 1'b0} - 1'b1,
-        nominal_wide + half_wide - 1'b1
+        half_less_one_wide,
+        {nominal_less_one_wide[CYC_W-1:0], 1'b1},
+        wrap_half_wide
       }),
       .q_o({
         nominal,
@@ -155,13 +220,20 @@ module tk_timetag (
     1'b1
   };
 
-  // Flags of the first cycle after reset, from the limits not yet registered
+  // Flags of the first cycle after reset, from the configuration without
+  // the limit adders. N - T is 0 when N equals T, and 1 when N + ~T wraps to
+  // zero, which holds where the bitwise sum equals the shifted carries.
+  wire [WIDE_W-1:0] tolerance_inverse = ~tolerance_wide;
+  wire min_is_zero = nominal_wide == tolerance_wide;
+  wire min_is_one =
+      (nominal_wide ^ tolerance_inverse) ==
+      {nominal_wide[WIDE_W-2:0] | tolerance_inverse[WIDE_W-2:0], 1'b0};
   wire [FLAG_W-1:0] flags_reset = {
-    at_least(ONE, min_wide),
-    !at_least(max_wide, ONE),
-    at_least(ONE, nominal_wide),
-    at_least(ONE, half_wide),
-    at_least(ZERO, min_wide),
+    min_is_zero || min_is_one,
+    cfg_nominal_i == {CYC_W{1'b0}} && cfg_tolerance_i == {TOL_W{1'b0}},
+    cfg_nominal_i[CYC_W-1:1] == {(CYC_W - 1) {1'b0}},
+    cfg_nominal_i[CYC_W-1:2] == {(CYC_W - 2) {1'b0}},
+    min_is_zero,
     1'b1
   };
 
@@ -192,12 +264,40 @@ module tk_timetag (
   );
 
   // Prepare every candidate from registers
-  wire [WIDE_W-1:0] count_inc = count + 1'b1;
-  wire [ CYC_W-1:0] count_wrap = count[CYC_W-1:0] - nominal[CYC_W-1:0];
-  wire [WIDE_W-1:0] count_wrap_inc = count - nominal_less_one;
+  wire [WIDE_W-1:0] count_inc;
+  wire [ CYC_W-1:0] count_wrap;
+  wire [WIDE_W-1:0] count_wrap_inc;
   wire [WIDE_W-1:0] count_one = {{(WIDE_W - 1) {1'b0}}, 1'b1};
-  wire [ SEC_W-1:0] sec_inc = sec + 1'b1;
-  wire [ SEC_W-1:0] sec_restart = pending_valid ? pending_sec : sec_inc;
+  wire [WIDE_W-1:0] spacing_inc;
+  wire [ SEC_W-1:0] sec_inc;
+
+  assign add_a[6*WIDE_W+:WIDE_W] = count;
+  assign add_b[6*WIDE_W+:WIDE_W] = ZERO;
+  assign add_carry[6] = 1'b1;
+  assign count_inc = add_sum[6*WIDE_W+:WIDE_W];
+
+  assign add_a[7*WIDE_W+:WIDE_W] = count;
+  assign add_b[7*WIDE_W+:WIDE_W] = ~nominal;
+  assign add_carry[7] = 1'b1;
+  assign count_wrap = add_sum[7*WIDE_W+:CYC_W];
+
+  assign add_a[8*WIDE_W+:WIDE_W] = count;
+  assign add_b[8*WIDE_W+:WIDE_W] = ~nominal_less_one;
+  assign add_carry[8] = 1'b1;
+  assign count_wrap_inc = add_sum[8*WIDE_W+:WIDE_W];
+
+  assign add_a[9*WIDE_W+:WIDE_W] = spacing;
+  assign add_b[9*WIDE_W+:WIDE_W] = ZERO;
+  assign add_carry[9] = 1'b1;
+  assign spacing_inc = add_sum[9*WIDE_W+:WIDE_W];
+
+  assign add_a[10*WIDE_W+:WIDE_W] = {{(WIDE_W - SEC_W) {1'b0}}, sec};
+  assign add_b[10*WIDE_W+:WIDE_W] = ZERO;
+  assign add_carry[10] = 1'b1;
+  assign sec_inc = add_sum[10*WIDE_W+:SEC_W];
+
+  wire unused_sum = ^{add_sum[7*WIDE_W+CYC_W], add_sum[10*WIDE_W+SEC_W+:WIDE_W-SEC_W]};
+  wire [SEC_W-1:0] sec_restart = pending_valid ? pending_sec : sec_inc;
 
   always @(*) begin
     cyc_next = count[CYC_W-1:0];
@@ -236,7 +336,7 @@ module tk_timetag (
         sec_next = sec_inc;
       end
       spacing_seen_next = spacing_seen;
-      spacing_next = (&spacing) ? spacing : spacing + 1'b1;
+      spacing_next = (&spacing) ? spacing : spacing_inc;
       if (pps_edge && spacing_ok) begin
         restart = 1'b1;
         step = 1'b1;
