@@ -55,10 +55,10 @@ module tk_cfg_active #(
           localparam integer RANK = tk_cfg_rank(MASK, position);
 
           if (MASK[position] && KEEP[position]) begin : g_kept
-            assign packed_d[RANK] = load_keep_i ? word_q[position] : load_data_i[position];
+            assign packed_d[RANK]   = load_keep_i ? word_q[position] : load_data_i[position];
             assign word_q[position] = packed_q[RANK];
           end else if (MASK[position]) begin : g_field
-            assign packed_d[RANK] = load_data_i[position];
+            assign packed_d[RANK]   = load_data_i[position];
             assign word_q[position] = packed_q[RANK];
           end else begin : g_reserved
             assign word_q[position] = 1'b0;
@@ -82,9 +82,13 @@ module tk_cfg_active #(
     end
   endgenerate
 
-  // Register the read-back word for the CRC
+  // Register the read-back word for the CRC, reading zero past the set
+  localparam TABLE_WORDS = 1 << `TK_CFG_INDEX_W;
+
+  wire [TABLE_WORDS*32-1:0] rb_table = {{((TABLE_WORDS - WORDS) * 32) {1'b0}}, words_o};
+
   always @(posedge clk) begin
-    rb_word_o <= words_o[32*rb_index_i+:32];
+    rb_word_o <= rb_table[32*rb_index_i+:32];
   end
 
   // N_OUT sizes no field of the set

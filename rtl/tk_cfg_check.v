@@ -10,12 +10,15 @@ module tk_cfg_check #(
     parameter N_ENG    = `TK_N_ENG
 ) (
     input clk,
+    input rst_n,
 
     input                       valid_i,
     input [`TK_CFG_INDEX_W-1:0] index_i,
     input [               31:0] data_i,
+    input                       double_i,
 
-    output in_range_o
+    output                       result_bad_o,
+    output [`TK_CFG_INDEX_W-1:0] result_index_o
 );
 
   `include "tk_cfg_map.vh"
@@ -77,46 +80,97 @@ module tk_cfg_check #(
     end
   endfunction
 
+  // Every checked field lies inside its word's mask, so the raw word is checked
+  wire [`TK_DELAY_W-1:0] delay = data_i[`TK_DELAY_W-1:0];
+  wire [`TK_RATE_W-1:0] rate = data_i[`TK_RATE_W-1:0];
+  wire [23:0] tolerance = data_i[23:0];
+  wire [`TK_TAG_CYC_W-1:0] tolerance_x4 = {1'b0, tolerance, 2'b00};
+  wire [`TK_TAG_CYC_W:0] tolerance_end = {1'b0, nominal_reg} + {4'd0, tolerance};
+
+  wire latency_ok = (data_i[`TK_LAT_W-1:0] >= LAT_MIN);
+  wire windows_ok = window_ok(
+      data_i[5:0]
+  ) && window_ok(
+      data_i[13:8]
+  ) && window_ok(
+      data_i[21:16]
+  ) && window_ok(
+      data_i[29:24]
+  );
+  wire merge_ok = (data_i[`TK_AB_WIN_W-1:0] != 0);
+  wire nominal_ok = (data_i[`TK_TAG_CYC_W-1:0] >= NOMINAL_MIN);
+  wire tolerance_ok = (tolerance_x4 < nominal_reg) && !tolerance_end[`TK_TAG_CYC_W];
+  wire hm_window_ok = (data_i[`TK_HM_WINDOW_W-1:0] >= HM_WINDOW_MIN);
+  wire hot_off_ok = (rate <= hot_on_reg);
+  wire dead_off_ok = (rate >= dead_on_reg);
+  wire delay_ok = (delay <= DELAY_MAX);
+  wire timeout_ok = (data_i[`TK_WD_TIMEOUT_W-1:0] >= TIMEOUT_MIN);
+  wire tile_ok = (data_i[3:0] != 0) && (data_i[19:16] != 0) &&
+                 (data_i[13:12] != 2'b11) && (data_i[29:28] != 2'b11);
+
+  // Word classes
   wire in_tower = (index_i >= TOWER_FIRST) && (index_i < TOWER_END);
   wire in_wd = (index_i >= WD_FIRST) && (index_i < WD_END);
   wire in_tile = (index_i >= TILE_FIRST) && ({1'b0, index_i} < TILE_END);
   wire tile_map = index_i[0];
 
-  wire [`TK_DELAY_W-1:0] delay = data_i[`TK_DELAY_W-1:0];
-  wire [`TK_TAG_CYC_W+1:0] tolerance_x4 = {data_i[`TK_TAG_CYC_W-1:0], 2'b00};
+  localparam CLASSES = 12;
 
-  reg ok;
+  wire [CLASSES-1:0] class_hit = {
+    index_i == IDX_LATENCY,
+    index_i == IDX_WINDOWS,
+    index_i == IDX_MERGE,
+    index_i == IDX_NOMINAL,
+    index_i == IDX_TOLERANCE,
+    index_i == IDX_HM_WINDOW,
+    index_i == IDX_HOT_OFF,
+    index_i == IDX_DEAD_OFF,
+    in_tower,
+    in_wd,
+    in_tile & ~tile_map,
+    in_tile & tile_map
+  };
 
-  always @(*) begin
-    ok = 1'b1;
-    if (index_i == IDX_LATENCY) ok = (data_i[`TK_LAT_W-1:0] >= LAT_MIN);
-    else if (index_i == IDX_WINDOWS)
-      ok = window_ok(
-        data_i[5:0]
-      ) && window_ok(
-        data_i[13:8]
-      ) && window_ok(
-        data_i[21:16]
-      ) && window_ok(
-        data_i[29:24]
-      );
-    else if (index_i == IDX_MERGE) ok = (data_i[`TK_AB_WIN_W-1:0] != 0);
-    else if (index_i == IDX_NOMINAL) ok = (data_i[`TK_TAG_CYC_W-1:0] >= NOMINAL_MIN);
-    else if (index_i == IDX_TOLERANCE) ok = (tolerance_x4 < {2'b00, nominal_reg});
-    else if (index_i == IDX_HM_WINDOW) ok = (data_i[`TK_HM_WINDOW_W-1:0] >= HM_WINDOW_MIN);
-    else if (index_i == IDX_HOT_OFF) ok = (data_i[`TK_RATE_W-1:0] <= hot_on_reg);
-    else if (index_i == IDX_DEAD_OFF) ok = (data_i[`TK_RATE_W-1:0] >= dead_on_reg);
-    else if (in_tower) ok = (delay <= DELAY_MAX);
-    else if (in_wd) ok = (data_i[`TK_WD_TIMEOUT_W-1:0] >= TIMEOUT_MIN);
-    else if (in_tile && !tile_map)
-      ok = (data_i[3:0] != 0) && (data_i[19:16] != 0) &&
-           (data_i[13:12] != 2'b11) && (data_i[29:28] != 2'b11);
-    else if (in_tile && tile_map) ok = (delay <= DELAY_MAX);
+  wire [CLASSES-1:0] field_ok = {
+    latency_ok,
+    windows_ok,
+    merge_ok,
+    nominal_ok,
+    tolerance_ok,
+    hm_window_ok,
+    hot_off_ok,
+    dead_off_ok,
+    delay_ok,
+    timeout_ok,
+    tile_ok,
+    delay_ok
+  };
+
+  // Register the compares, then judge the word from its class
+  reg valid_reg;
+  reg double_reg;
+  reg [IW-1:0] index_reg;
+  reg [CLASSES-1:0] failed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) valid_reg <= 1'b0;
+    else valid_reg <= valid_i;
   end
 
-  assign in_range_o = ok;
+  always @(posedge clk) begin
+    if (valid_i) begin
+      double_reg <= double_i;
+      index_reg  <= index_i;
+      failed_reg <= class_hit & ~field_ok;
+    end
+  end
 
-  // N_CORES, N_ENG and N_OUT size no checked field
-  wire unused_ok = &{1'b0, N_CORES[0], N_ENG[0], N_OUT[0], data_i[31:30]};
+  assign result_bad_o   = valid_reg & (double_reg | (|failed_reg));
+  assign result_index_o = index_reg;
+
+  // N_CORES, N_ENG and N_OUT size no checked field, and only the carry of the tolerance end counts
+  wire unused_ok = &{
+    1'b0, N_CORES[0], N_ENG[0], N_OUT[0], data_i[31:30], tolerance_end[`TK_TAG_CYC_W-1:0]
+  };
 
 endmodule

@@ -66,14 +66,15 @@ module tk_cfg_commit #(
   localparam [STATE_W-1:0] ST_FLUSH = 3'd6;
   localparam [STATE_W-1:0] ST_SETTLE = 3'd7;
 
-  // Step counts; a word issued at step m is decoded at m + 3, loaded at
-  // m + 4, selected for read-back at m + 5 and folded into the CRC at m + 6
+  // Step counts; a word issued at step m is decoded at m + 3, judged by the
+  // check at m + 4, loaded at m + 4, selected for read-back at m + 5 and
+  // folded into the CRC at m + 6
   localparam [IW-1:0] WORDS = `TK_CFG_WORDS;
   localparam [IW-1:0] LAST_WORD = `TK_CFG_WORDS - 1;
   localparam [IW-1:0] DECODE_DELAY = 3;
   localparam [IW-1:0] READBACK_DELAY = 5;
   localparam [IW-1:0] CRC_DELAY = 6;
-  localparam [IW-1:0] CHECK_LAST = `TK_CFG_WORDS + 3;
+  localparam [IW-1:0] CHECK_LAST = `TK_CFG_WORDS + 4;
   localparam [IW-1:0] COPY_LAST = `TK_CFG_WORDS + 5;
   localparam [IW-1:0] INIT_LAST = `TK_CFG_WORDS + 6;
   localparam [IW-1:0] INHIBIT_LAST = 1;
@@ -194,7 +195,6 @@ module tk_cfg_commit #(
   );
 
   // Word positions along the pipeline
-  wire [IW-1:0] decode_index = step_q - DECODE_DELAY;
   wire          in_words = (step_q < WORDS);
   wire          decode_step = (step_q >= DECODE_DELAY) && (step_q <= LAST_WORD + DECODE_DELAY);
   wire          crc_step = (step_q >= CRC_DELAY) && (step_q <= LAST_WORD + CRC_DELAY);
@@ -205,6 +205,13 @@ module tk_cfg_commit #(
   wire [  31:0] decode_default;
   wire [  31:0] decode_mask;
   wire          decode_mapped;
+
+  // Register the decoded word's index one step ahead, so the tables start from a flop
+  reg  [IW-1:0] decode_index;
+
+  always @(posedge clk) begin
+    decode_index <= step_q - (DECODE_DELAY - 1'b1);
+  end
 
   tk_cfg_defaults #(
       .N_TILES (N_TILES),
@@ -240,9 +247,10 @@ module tk_cfg_commit #(
   wire st_flush = (state_q == ST_FLUSH);
   wire word_copy = st_copy & (seq_host_q | seq_safe_q);
 
-  // Range check of the decoded word
-  wire check_valid = st_check & sh_rd_valid_i;
-  wire check_in_range;
+  // Range check of the decoded word, judged one step later
+  wire check_valid = st_check & decode_step & sh_rd_valid_i;
+  wire check_bad;
+  wire [IW-1:0] check_index;
 
   tk_cfg_check #(
       .N_TILES (N_TILES),
@@ -251,14 +259,15 @@ module tk_cfg_commit #(
       .N_OUT   (N_OUT),
       .N_ENG   (N_ENG)
   ) u_check (
-      .clk       (clk),
-      .valid_i   (check_valid),
-      .index_i   (decode_index),
-      .data_i    (sh_rd_data_i & decode_mask),
-      .in_range_o(check_in_range)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .valid_i       (check_valid),
+      .index_i       (decode_index),
+      .data_i        (sh_rd_data_i),
+      .double_i      (sh_rd_double_i),
+      .result_bad_o  (check_bad),
+      .result_index_o(check_index)
   );
-
-  wire check_bad = check_valid & (sh_rd_double_i | ~check_in_range);
 
   // Shadow port: init writes, check and copy reads
   assign sh_en_o = in_words & (st_init | (st_check & issue_mapped) |
@@ -371,7 +380,7 @@ module tk_cfg_commit #(
       ST_CHECK: begin
         if (check_bad && !check_fail_q) begin
           check_fail_d = 1'b1;
-          fail_index_d = decode_index;
+          fail_index_d = check_index;
         end
         if (step_q == CHECK_LAST) begin
           step_d = 0;

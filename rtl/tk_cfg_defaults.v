@@ -17,31 +17,29 @@ module tk_cfg_defaults #(
 
   `include "tk_cfg_map.vh"
 
-  localparam WORDS = `TK_CFG_WORDS;
-  localparam [`TK_CFG_INDEX_W-1:0] WORD_COUNT = `TK_CFG_WORDS;
+  // Cover every index value, so no read passes the end of a table
+  localparam TABLE_WORDS = 1 << `TK_CFG_INDEX_W;
 
-  wire [WORDS*32-1:0] default_table;
-  wire [WORDS*32-1:0] mask_table;
-  wire [   WORDS-1:0] mapped_table;
+  wire [TABLE_WORDS*32-1:0] default_table;
+  wire [TABLE_WORDS*32-1:0] mask_table;
+  wire [   TABLE_WORDS-1:0] mapped_table;
 
-  // Build the constant tables
+  // Build the constant tables, zero past the set
   genvar word;
   generate
-    for (word = 0; word < WORDS; word = word + 1) begin : g_word
-      localparam [31:0] WORD_DEFAULT = tk_cfg_default(word);
-      localparam [31:0] WORD_MASK = tk_cfg_mask(word);
+    for (word = 0; word < TABLE_WORDS; word = word + 1) begin : g_word
+      localparam [31:0] WORD_DEFAULT = (word < `TK_CFG_WORDS) ? tk_cfg_default(word) : 32'd0;
+      localparam [31:0] WORD_MASK = (word < `TK_CFG_WORDS) ? tk_cfg_mask(word) : 32'd0;
       assign default_table[32*word+:32] = WORD_DEFAULT;
       assign mask_table[32*word+:32]    = WORD_MASK;
       assign mapped_table[word]         = (WORD_MASK != 32'd0);
     end
   endgenerate
 
-  // Look up the word, unmapped past the set
-  wire in_set = (index_i < WORD_COUNT);
-
-  assign default_o = in_set ? default_table[32*index_i+:32] : 32'd0;
-  assign mask_o    = in_set ? mask_table[32*index_i+:32] : 32'd0;
-  assign mapped_o  = in_set & mapped_table[index_i];
+  // Look up the word
+  assign default_o = default_table[32*index_i+:32];
+  assign mask_o    = mask_table[32*index_i+:32];
+  assign mapped_o  = mapped_table[index_i];
 
   // N_OUT sizes no field of the set
   wire unused_ok = &{1'b0, N_OUT[0]};

@@ -40,3 +40,6 @@ $(addprefix test-,$(CFG_FAULT_TESTS)): test-%: $(BUILD)/cfg/split/Vtb_cfg
 	$(BUILD)/cfg/split/Vtb_cfg +test=$* +seed=1
 
 .PHONY: $(addprefix test-,$(CFG_TESTS) $(CFG_FAULT_TESTS))
+
+# Build the shared simulators once before the parallel runs
+PREBUILD += $(BUILD)/cfg/all/Vtb_cfg $(BUILD)/cfg/split/Vtb_cfg
