@@ -72,3 +72,8 @@ clean:
 # Continuous integration: the README's test command
 .PHONY: ci
 ci: lint test elab mutants
+
+# One-line RTL mutants of the units that have joined CI
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --ci --build $(BUILD) --jobs $(JOBS)

@@ -1,0 +1,298 @@
+#!/usr/bin/env python3
+"""One-line RTL mutants: draw them once, then apply each to a copy and run its test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+TABLE = os.path.join(HERE, "mutants.tsv")
+UNITS = os.path.join(HERE, "units.txt")
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-eq", r"!=(?!=)", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("bitand-bitor", r"(?<=\s)&(?=\s)", "|"),
+    ("bitor-bitand", r"(?<=\s)\|(?=\s)", "&"),
+    ("xor-or", r"(?<=\s)\^(?=\s)", "|"),
+    ("lt-le", r"(?<=\s)<(?=\s)", "<="),
+    ("gt-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("ge-gt", r"(?<=\s)>=(?=\s)", ">"),
+    ("inc-dec", r"\+ 1'b1|\+ 1\b", "- 1"),
+    ("dec-inc", r"- 1'b1|- 1\b", "+ 1"),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("not-drop", r"!(?=[\w(])", ""),
+    ("inv-drop", r"~(?=[\w(])", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case)\b|state|valid|ready|busy|req|ack|stb|full|empty|lock|inhibit|flush|"
+    r"settle|hold|due|room|pop|push|commit|rst|enable|_en\b|timeout")
+
+
+def load_units():
+    """Each line: unit-name file-glob-prefix test-name [test-name...]"""
+    units = []
+    with open(UNITS, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            units.append((fields[0], fields[1].split(","), fields[2].split(",")))
+    return units
+
+
+def unit_files(prefixes):
+    files = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        if name.endswith(".v") and any(name == p + ".v" or name.startswith(p + "_")
+                                       for p in prefixes):
+            files.append(os.path.join("rtl", name))
+    return files
+
+
+def candidate_lines(path):
+    """Lines of logic that some operator can change."""
+    result = []
+    in_comment = False
+    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("//", 1)[0]
+            if "/*" in text:
+                in_comment = True
+            if in_comment:
+                if "*/" in text:
+                    in_comment = False
+                continue
+            stripped = text.strip()
+            if not stripped or stripped.startswith(("`", "input", "output", "parameter",
+                                                     "localparam", "module", "wire [",
+                                                     "reg [", "assert", "$")):
+                continue
+            if "=" not in stripped and not stripped.startswith(("if", "else if", "case")):
+                continue
+            if "unused" in stripped or stripped.startswith("for ") or stripped.startswith("for("):
+                continue
+            for name, pattern, _ in OPERATORS:
+                if re.search(pattern, text):
+                    kind = "control" if CONTROL_WORDS.search(stripped) else "data"
+                    result.append((path, number, kind, line.rstrip("\n")))
+                    break
+    return result
+
+
+def shuf(items, seed):
+    """Draw with the shuf command, so the draw can be repeated by hand."""
+    source = os.path.join(HERE, ".seed")
+    with open(source, "w", encoding="utf-8") as handle:
+        handle.write((seed + "\n") * 4096)
+    try:
+        proc = subprocess.run(["shuf", "--random-source=" + source],
+                              input="\n".join(items) + "\n", capture_output=True,
+                              text=True, check=True)
+    finally:
+        os.remove(source)
+    return [line for line in proc.stdout.splitlines() if line]
+
+
+def spread(entries, count, per_unit=2):
+    """Take entries in drawn order, at most per_unit from one unit, then fill up."""
+    taken = []
+    per = {}
+    for entry in entries:
+        unit = entry.split("\t")[0]
+        if per.get(unit, 0) < per_unit:
+            taken.append(entry)
+            per[unit] = per.get(unit, 0) + 1
+        if len(taken) == count:
+            return taken
+    for entry in entries:
+        if entry not in taken:
+            taken.append(entry)
+        if len(taken) == count:
+            break
+    return taken
+
+
+def mutate(line):
+    for name, pattern, replacement in OPERATORS:
+        if re.search(pattern, line.split("//", 1)[0]):
+            code, _, comment = line.partition("//")
+            new = re.sub(pattern, replacement, code, count=1)
+            return name, new + ("//" + comment if comment else "")
+    return None, None
+
+
+def draw(args):
+    if os.path.exists(TABLE) and not args.add:
+        print("mutants: the table exists; later draws only add rows (use --add)")
+        return 1
+    units = load_units()
+    taken = set()
+    if os.path.exists(TABLE):
+        with open(TABLE, encoding="utf-8") as handle:
+            for row in handle:
+                if not row.startswith("#") and row.strip():
+                    fields = row.rstrip("\n").split("\t")
+                    taken.add((fields[2], int(fields[3])))
+    pools = {"control": [], "data": []}
+    for unit, prefixes, tests in units:
+        for path in unit_files(prefixes):
+            for file_path, number, kind, text in candidate_lines(path):
+                if (file_path, number) not in taken:
+                    pools[kind].append("%s\t%s\t%d\t%s" % (unit, file_path, number, tests[0]))
+    half = args.count // 2
+    picked = (spread(shuf(pools["control"], args.seed), half) +
+              spread(shuf(pools["data"], args.seed), args.count - half))
+    rows = []
+    next_id = len(taken) + 1
+    for entry in picked:
+        unit, path, number, test = entry.split("\t")
+        with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+            old = handle.read().splitlines()[int(number) - 1]
+        operator, new = mutate(old)
+        kind = "control" if entry in pools["control"] else "data"
+        rows.append("M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s" % (
+            next_id, unit, path, number, kind, operator, old.strip(), new.strip(), test))
+        next_id += 1
+    mode = "a" if os.path.exists(TABLE) else "w"
+    with open(TABLE, mode, encoding="utf-8") as handle:
+        if mode == "w":
+            handle.write("# Deliberate test bugs: one-line RTL mutants. Generated by dv/mutants/mutants.py draw "
+                         "(seed %s); rows are only ever added.\n" % args.seed)
+            handle.write("# id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n")
+        for row in rows:
+            handle.write(row + "\n")
+    print("mutants: drew %d rows into %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
+    return 0
+
+
+def read_table():
+    rows = []
+    with open(TABLE, encoding="utf-8") as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            rows.append(dict(zip(["id", "unit", "file", "line", "kind", "operator", "old", "new",
+                                  "test"], fields)))
+    return rows
+
+
+def copy_tree(dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    os.makedirs(dest)
+    for entry in ("rtl", "dv", "sw", "tools", "Makefile"):
+        src = os.path.join(ROOT, entry)
+        if os.path.isdir(src):
+            shutil.copytree(src, os.path.join(dest, entry),
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        elif os.path.exists(src):
+            shutil.copy(src, os.path.join(dest, entry))
+
+
+def run_one(row, work, timeout):
+    dest = os.path.join(work, row["id"])
+    copy_tree(dest)
+    path = os.path.join(dest, row["file"])
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line-gone"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "-Irtl", row["file"]], cwd=dest, capture_output=True, text=True,
+                          check=False)
+    if lint.returncode != 0 and "syntax error" in (lint.stdout + lint.stderr):
+        return "no-build"
+    try:
+        proc = subprocess.run(["make", "--no-print-directory", "test-" + row["test"],
+                               "BUILD=" + os.path.join(dest, "build")], cwd=dest,
+                              capture_output=True, text=True, timeout=timeout, check=False)
+    except subprocess.TimeoutExpired:
+        return "survived (wall-clock time-out)"
+    log = proc.stdout + proc.stderr
+    with open(os.path.join(dest, "run.log"), "w", encoding="utf-8") as handle:
+        handle.write(log)
+    if "Exiting due to" in log and "PASS " not in log and "FAIL " not in log:
+        return "no-build"
+    if proc.returncode != 0 or ("FAIL " + row["test"]) in log:
+        return "killed"
+    return "survived"
+
+
+def run(args):
+    units = {unit for unit, _, _ in load_units()}
+    ci_units = set()
+    if args.ci:
+        with open(os.path.join(HERE, "ci_units.txt"), encoding="utf-8") as handle:
+            ci_units = {line.split("#", 1)[0].strip() for line in handle} - {""}
+    rows = [row for row in read_table() if not args.ci or row["unit"] in ci_units]
+    work = os.path.join(ROOT, args.build, "mutants")
+    os.makedirs(work, exist_ok=True)
+    print("mutants: running %d of the table's rows" % len(rows), flush=True)
+    killed = 0
+    survivors = []
+    waived = set()
+    waiver_path = os.path.join(HERE, "waivers.txt")
+    if os.path.exists(waiver_path):
+        with open(waiver_path, encoding="utf-8") as handle:
+            waived = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    known_rows = [row for row in rows if row["unit"] in units]
+    for row in rows:
+        if row["unit"] not in units:
+            print("  %s unknown unit %s" % (row["id"], row["unit"]))
+            survivors.append(row["id"])
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = pool.map(lambda row: (row, run_one(row, work, args.timeout)), known_rows)
+        for row, verdict in verdicts:
+            print("  %s %-12s %-24s:%-4s %-14s %s" % (row["id"], row["unit"], row["file"],
+                                                     row["line"], row["operator"], verdict),
+                  flush=True)
+            if verdict == "killed":
+                killed += 1
+            elif verdict in ("no-build", "line-gone"):
+                print("    %s must leave the table: %s" % (row["id"], verdict))
+                survivors.append(row["id"])
+            elif row["id"] not in waived:
+                survivors.append(row["id"])
+    print("mutants: %d killed, %d not killed" % (killed, len(survivors)))
+    if survivors:
+        print("FAIL mutants: %s" % " ".join(survivors))
+        return 1
+    print("PASS mutants")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="tiaki-trg")
+    draw_parser.add_argument("--add", action="store_true")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--ci", action="store_true")
+    run_parser.add_argument("--build", default="build")
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
