@@ -69,6 +69,13 @@ module tk_fault_mgr (
   localparam ST_REQUEST = ST_DROPS + CNT_W;
   localparam STATE_W = ST_REQUEST + 1;
 
+  // Serve decision: grant, serve flag, unit and cause of the next source to log
+  localparam SV_GRANT = 0;
+  localparam SV_SERVE = SV_GRANT + N_SRC;
+  localparam SV_UNIT = SV_SERVE + 1;
+  localparam SV_CAUSE = SV_UNIT + UNIT_W;
+  localparam SERVE_W = SV_CAUSE + CAUSE_W;
+
   // Watchdog per unit
   wire [NU-1:0] timeout;
   wire [NU-1:0] unused_watch_mismatch;
@@ -94,7 +101,6 @@ module tk_fault_mgr (
 
   // Voted control state
   wire [STATE_W-1:0] state_q;
-  wire unused_state_mismatch;
   wire [N_SRC-1:0] pending = state_q[ST_PEND+:N_SRC];
   wire safe_seen = state_q[ST_SAFE_SEEN];
   wire [WIN_W-1:0] window_timer = state_q[ST_TIMER+:WIN_W];
@@ -102,6 +108,8 @@ module tk_fault_mgr (
   wire [CNT_W-1:0] reset_count = state_q[ST_RESETS+:CNT_W];
   wire [CNT_W-1:0] drop_count = state_q[ST_DROPS+:CNT_W];
   wire safe_request = state_q[ST_REQUEST];
+  wire [SERVE_W-1:0] serve_q;
+  wire [1:0] unused_state_mismatch;
 
   // Return a >= b through a log-depth tree
   function automatic at_least(input [31:0] a, input [31:0] b);
@@ -159,6 +167,37 @@ module tk_fault_mgr (
     end
   endfunction
 
+  // Return whether at least `need` bits of one word per watched unit are set. Each
+  // half gives the thresholds it reaches, and `need`, known from a flop early in the
+  // cycle, picks the pairs that add up, so the bits pass few gates.
+  function automatic enough_units(input [NU-1:0] bits, input [5:0] need);
+    reg [5:0] low_at;
+    reg [5:0] high_at;
+    reg [2:0] low_ones;
+    reg [2:0] high_ones;
+    reg pick;
+    integer i;
+    integer k;
+    begin
+      low_ones = {2'b00, bits[0]} + {2'b00, bits[1]} + {2'b00, bits[2]} + {2'b00, bits[3]} +
+          {2'b00, bits[4]};
+      high_ones = {2'b00, bits[5]} + {2'b00, bits[6]} + {2'b00, bits[7]} + {2'b00, bits[8]} +
+          {2'b00, bits[9]};
+      for (k = 0; k < 6; k = k + 1) begin
+        low_at[k]  = low_ones >= k[2:0];
+        high_at[k] = high_ones >= k[2:0];
+      end
+      enough_units = 1'b0;
+      for (i = 0; i < 6; i = i + 1) begin
+        pick = need <= i[5:0];
+        for (k = 1; k < 6; k = k + 1) begin
+          pick = pick | ((need == i[5:0] + k[5:0]) & high_at[k]);
+        end
+        enough_units = enough_units | (low_at[i] & pick);
+      end
+    end
+  endfunction
+
   // Raise faults into their pending bits
   wire [N_SRC-1:0] raise = {
     safe_mode_i && !safe_seen,
@@ -169,13 +208,22 @@ module tk_fault_mgr (
     timeout
   };
 
-  // Serve the lowest pending source
+  // Serve the lowest pending source. The decision is taken a cycle ahead from the
+  // next pending set and waits in its own triplet, so the log and the counts start
+  // from its flops instead of a priority chain behind the pending vote.
+  wire [N_SRC-1:0] grant = serve_q[SV_GRANT+:N_SRC];
+  wire serve = serve_q[SV_SERVE];
+  wire [UNIT_W-1:0] serve_unit = serve_q[SV_UNIT+:UNIT_W];
+  wire [CAUSE_W-1:0] serve_cause = serve_q[SV_CAUSE+:CAUSE_W];
+
+  wire [N_SRC-1:0] pending_next = (pending & ~grant) | raise;
+
   reg [N_SRC-1:0] pending_below;
   integer span;
   integer s;
 
   always @* begin
-    pending_below = {pending[N_SRC-2:0], 1'b0};
+    pending_below = {pending_next[N_SRC-2:0], 1'b0};
     for (span = 1; span < N_SRC; span = span * 2) begin
       for (s = N_SRC - 1; s >= span; s = s - 1) begin
         pending_below[s] = pending_below[s] | pending_below[s-span];
@@ -183,42 +231,53 @@ module tk_fault_mgr (
     end
   end
 
-  wire [N_SRC-1:0] grant = pending & ~pending_below;
-  wire serve = |pending;
+  wire [N_SRC-1:0] grant_next = pending_next & ~pending_below;
+  wire serve_next = |pending_next;
 
-  reg [UNIT_W-1:0] serve_unit;
-  reg [CAUSE_W-1:0] serve_cause;
+  reg [UNIT_W-1:0] unit_next;
+  reg [CAUSE_W-1:0] cause_next;
 
   always @* begin
-    serve_unit  = {UNIT_W{1'b0}};
-    serve_cause = {CAUSE_W{1'b0}};
+    unit_next  = {UNIT_W{1'b0}};
+    cause_next = {CAUSE_W{1'b0}};
     for (s = 0; s < NU; s = s + 1) begin
-      if (grant[s]) begin
-        serve_unit  = serve_unit | s[UNIT_W-1:0];
-        serve_cause = serve_cause | `TK_CAUSE_WATCHDOG;
+      if (grant_next[s]) begin
+        unit_next  = unit_next | s[UNIT_W-1:0];
+        cause_next = cause_next | `TK_CAUSE_WATCHDOG;
       end
     end
-    if (grant[SRC_CFG_ECC]) begin
-      serve_unit  = serve_unit | `TK_UNIT_CFG;
-      serve_cause = serve_cause | `TK_CAUSE_CFG_ECC;
+    if (grant_next[SRC_CFG_ECC]) begin
+      unit_next  = unit_next | `TK_UNIT_CFG;
+      cause_next = cause_next | `TK_CAUSE_CFG_ECC;
     end
-    if (grant[SRC_CFG_CRC]) begin
-      serve_unit  = serve_unit | `TK_UNIT_CFG;
-      serve_cause = serve_cause | `TK_CAUSE_CFG_CRC;
+    if (grant_next[SRC_CFG_CRC]) begin
+      unit_next  = unit_next | `TK_UNIT_CFG;
+      cause_next = cause_next | `TK_CAUSE_CFG_CRC;
     end
-    if (grant[SRC_L1_ECC]) begin
-      serve_unit  = serve_unit | `TK_UNIT_L1;
-      serve_cause = serve_cause | `TK_CAUSE_WEIGHT_ECC;
+    if (grant_next[SRC_L1_ECC]) begin
+      unit_next  = unit_next | `TK_UNIT_L1;
+      cause_next = cause_next | `TK_CAUSE_WEIGHT_ECC;
     end
-    if (grant[SRC_L2_ECC]) begin
-      serve_unit  = serve_unit | `TK_UNIT_L2;
-      serve_cause = serve_cause | `TK_CAUSE_WEIGHT_ECC;
+    if (grant_next[SRC_L2_ECC]) begin
+      unit_next  = unit_next | `TK_UNIT_L2;
+      cause_next = cause_next | `TK_CAUSE_WEIGHT_ECC;
     end
-    if (grant[SRC_SAFE]) begin
-      serve_unit  = serve_unit | `TK_UNIT_NONE;
-      serve_cause = serve_cause | `TK_CAUSE_SAFE_MODE;
+    if (grant_next[SRC_SAFE]) begin
+      unit_next  = unit_next | `TK_UNIT_NONE;
+      cause_next = cause_next | `TK_CAUSE_SAFE_MODE;
     end
   end
+
+  tk_tmr_reg #(
+      .WIDTH(SERVE_W)
+  ) u_serve (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({cause_next, unit_next, serve_next, grant_next}),
+      .q_o       (serve_q),
+      .mismatch_o(unused_state_mismatch[0])
+  );
 
   // Fault log
   wire log_full;
@@ -302,8 +361,10 @@ module tk_fault_mgr (
   end
 
   // Add the resets, wrapping
-  wire [LOW_W:0] resets_low_sum = {1'b0, reset_count[LOW_W-1:0]} + {2'b00, reset_inc};
-  wire resets_carry = resets_low_sum[LOW_W];
+  wire [LOW_W-1:0] resets_low_sum = reset_count[LOW_W-1:0] + {1'b0, reset_inc};
+  // The carry compares the timeouts with the room left in the low bits
+  wire [LOW_W:0] resets_room = {1'b1, {LOW_W{1'b0}}} - {1'b0, reset_count[LOW_W-1:0]};
+  wire resets_carry = enough_units(timeout, resets_room);
   wire [HIGH_W-1:0] resets_high = resets_carry ? resets_high_up : reset_count[CNT_W-1:LOW_W];
   wire [CNT_W-1:0] resets_next = {resets_high, resets_low_sum[LOW_W-1:0]};
 
@@ -361,8 +422,6 @@ module tk_fault_mgr (
   wire [SAFE_CNT_W-1:0] safe_count_next = (limit_hit || limit_off) ? {SAFE_CNT_W{1'b0}} : safe_sum;
   wire request_next = limit_hit || cfg_ecc_fault_i || cfg_crc_fault_i;
 
-  wire [N_SRC-1:0] pending_next = (pending & ~grant) | raise;
-
   tk_tmr_reg #(
       .WIDTH(STATE_W)
   ) u_state (
@@ -373,7 +432,7 @@ module tk_fault_mgr (
         request_next, drop_next, resets_next, safe_count_next, timer_next, safe_mode_i, pending_next
       }),
       .q_o(state_q),
-      .mismatch_o(unused_state_mismatch)
+      .mismatch_o(unused_state_mismatch[1])
   );
 
   assign safe_request_o = safe_request;
