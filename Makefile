@@ -25,6 +25,7 @@ PREBUILD :=
 -include dv/tb/tb.mk
 -include sw/sw.mk
 -include formal/formal.mk
+-include tools/tb_team.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab clean
 

@@ -47,7 +47,8 @@ module tk_input_cond_chk #(
 
   always @(posedge clk) begin
     past_valid <= rst_n;
-    since_beat <= (heartbeat_o | local_rst_i) ? 0 : since_beat + 1;
+    // Count only running cycles, because no unit can beat while in reset
+    since_beat <= (!rst_n || heartbeat_o || local_rst_i) ? 0 : since_beat + 1;
     pulse_prev <= ro_pulse_o;
     level_prev <= ro_level_o;
     live_prev <= live_tile;

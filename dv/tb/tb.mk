@@ -1,0 +1,122 @@
+# Top-level testbench tests
+
+BUILD ?= build
+VERILATOR ?= verilator
+IVERILOG ?= iverilog
+IVERILOG_VPI ?= iverilog-vpi
+VVP ?= vvp
+MODEL_PY ?= PYTHONPATH=dv/model python3
+
+TB_DIR := dv/tb
+TB_SRC := $(TB_DIR)/tb_top.sv
+TB_INC := $(wildcard $(TB_DIR)/*.svh)
+TB_C := $(TB_DIR)/tb_vpi.c
+TB_RTL := $(shell sed -n 's,^\(rtl/.*\.v\)$$,\1,p' rtl/tk_top.f) $(wildcard rtl/*.vh)
+TB_MACROS := $(wildcard dv/models/*.v)
+TB_CHECKERS := $(wildcard dv/checkers/*.sv)
+TB_SEED ?= 1
+TB_RUN := $(TB_DIR)/run_tb.sh
+# Optimize the per-cycle C++ only, in small functions, which the compiler takes
+# in a fraction of the time. At -O0 the build is a minute shorter, but the
+# cases run five times slower.
+TB_OPT ?= -Os
+TB_JOBS ?= $(or $(JOBS),4)
+
+# Model cases, each in its own test
+TB_CASES := latency_96_w1 latency_96_w32 latency_192_w1 latency_192_w32 latency_255_w1 \
+	latency_255_w32 min_spacing limits_min limits_max limits_tiles_late limits_towers_late \
+	one_particle_w1_s1 one_particle_w1_s8 one_particle_w1_s32 one_particle_w4_s1 \
+	one_particle_w4_s8 one_particle_w4_s32 one_particle_w8_s1 one_particle_w8_s8 \
+	one_particle_w8_s32 one_particle_w32_s1 one_particle_w32_s8 one_particle_w32_s32 prescale \
+	decision_classes busy_long backpressure rate_50k high_rate_mode counter_wrap \
+	commit_in_flight dark_pulses hot_readout stuck_readout a_dead_b_chatters \
+	crc_error_mid_event seq_error lock_loss_relock acceptance_97 random_0 random_1 random_2 \
+	random_3 random_4 random_5 random_6 random_7 neural storm smoke pps
+
+# Watched units and the case that carries traffic through their local reset
+TB_UNITS := cond link health coinc spike l1 l2 trigger cfg evt_out
+TB_LOCAL_CASE := random_0
+TB_LOCAL_AT := 6000
+
+TESTS += $(addprefix tb_,$(TB_CASES)) tb_global_reset \
+	$(addprefix tb_local_reset_,$(TB_UNITS)) tb_upset
+
+TB_VLT_DIR := $(BUILD)/tb/vlt
+TB_VLT := $(TB_VLT_DIR)/Vtb
+TB_VLT_FLAGS := --binary --timing --assert --vpi -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique -Irtl -I$(TB_DIR) --top-module tb \
+	--output-split-cfuncs 1000 -o Vtb -j $(TB_JOBS) -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
+	-MAKEFLAGS OPT_GLOBAL=$(TB_OPT)
+TB_VLT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
+
+# Verilator build with every bound checker
+$(TB_VLT): $(TB_SRC) $(TB_INC) $(TB_C) $(TB_DIR)/tb.vlt $(TB_RTL) $(TB_MACROS) $(TB_CHECKERS) rtl/tk_top.f
+	@mkdir -p $(TB_VLT_DIR)
+	@echo "tb: building the top-level testbench in $(TB_VLT_DIR)"
+	@$(VERILATOR) $(TB_VLT_FLAGS) --Mdir $(TB_VLT_DIR) -f rtl/tk_top.f $(TB_MACROS) \
+		$(TB_CHECKERS) $(TB_DIR)/tb.vlt $(TB_SRC) $(TB_C) > $(TB_VLT_DIR).build.log 2>&1 \
+		|| (tail -n 30 $(TB_VLT_DIR).build.log; echo "FAIL tb: Verilator build"; exit 1)
+	@echo "tb: build done"
+
+.PHONY: tb-build
+tb-build: $(TB_VLT)
+
+# Build the simulator and every event file once, before the parallel runs
+PREBUILD += tb-build $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_CASES)))
+
+# Check the simulator under a lock before each run. The runner starts many tests
+# at once, and a source changed after the prebuild must be rebuilt only once.
+tb_build_locked = mkdir -p $(BUILD)/tb && flock $(BUILD)/tb/vlt.lock \
+	$(MAKE) -s --no-print-directory BUILD=$(BUILD) $(TB_VLT)
+
+tb_run = $(tb_build_locked) && $(TB_RUN) $(1) $(TB_VLT) +name=$(1) +stim=$(BUILD)/model/$(2).stim \
+	+exp=$(BUILD)/model/$(2).exp $(TB_VLT_RUN_FLAGS) $(3)
+
+$(addprefix test-tb_,$(TB_CASES)): test-tb_%: $(BUILD)/model/%.stim
+	@$(call tb_run,tb_$*,$*,)
+
+test-tb_global_reset: $(BUILD)/model/smoke.stim
+	@$(call tb_run,tb_global_reset,smoke,+global_reset_at=3000)
+
+$(addprefix test-tb_local_reset_,$(TB_UNITS)): test-tb_local_reset_%: $(BUILD)/model/$(TB_LOCAL_CASE).stim
+	@$(call tb_run,tb_local_reset_$*,$(TB_LOCAL_CASE),+local_unit=$(call tb_unit_index,$*) +local_at=$(TB_LOCAL_AT) +local_link=5)
+
+tb_unit_index = $(strip $(if $(filter $(1),cond),0,$(if $(filter $(1),link),1,$(if $(filter $(1),health),2,\
+	$(if $(filter $(1),coinc),3,$(if $(filter $(1),spike),4,$(if $(filter $(1),l1),5,$(if $(filter $(1),l2),6,\
+	$(if $(filter $(1),trigger),7,$(if $(filter $(1),cfg),8,9))))))))))
+
+# Upsets every 250 cycles into triplets and weight words during the neural case, whose
+# expectations are exact, and the full two million cycles under test-long
+test-tb_upset: $(BUILD)/model/neural.stim
+	@$(call tb_run,tb_upset,neural,+upset_every=250 +upset_kind=3 +upset_seed=7)
+
+.PHONY: test-long test-tb_upset_2M
+test-long: test-tb_upset_2M test-tb_smoke_icarus
+
+test-tb_upset_2M: $(BUILD)/model/upset_2M.stim
+	@$(call tb_run,tb_upset_2M,upset_2M,)
+
+# Icarus: the smoke case without checkers, with the helper as a VPI module
+TB_IVL_DIR := $(BUILD)/tb/icarus
+
+$(TB_IVL_DIR)/tb_vpi.vpi: $(TB_C)
+	@mkdir -p $(TB_IVL_DIR)
+	@cd $(TB_IVL_DIR) && $(IVERILOG_VPI) -DTB_VPI_SYSTF $(abspath $(TB_C)) > vpi.log 2>&1 \
+		|| (cat vpi.log; echo "FAIL tb_smoke_icarus: VPI module build"; exit 1)
+
+$(TB_IVL_DIR)/tb.vvp: $(TB_SRC) $(TB_INC) $(TB_DIR)/tb_vpi.sft $(TB_RTL) $(TB_MACROS) rtl/tk_top.f
+	@mkdir -p $(TB_IVL_DIR)
+	@echo "tb: compiling the testbench in Icarus"
+	@$(IVERILOG) -g2012 -DTB_SYSTF -Irtl -I$(TB_DIR) -s tb -o $@ -f rtl/tk_top.f $(TB_MACROS) $(TB_DIR)/tb_vpi.sft \
+		$(TB_SRC) > $(TB_IVL_DIR)/build.log 2>&1 \
+		|| (grep -m 30 error $(TB_IVL_DIR)/build.log; echo "FAIL tb_smoke_icarus: Icarus compile"; exit 1)
+
+# Icarus takes about eight minutes to compile the design and runs the smoke case
+# at under 20 cycles per second, so its test runs under test-long only
+
+test-tb_smoke_icarus: $(TB_IVL_DIR)/tb.vvp $(TB_IVL_DIR)/tb_vpi.vpi $(BUILD)/model/smoke.stim
+	@$(TB_RUN) tb_smoke_icarus $(VVP) -M $(TB_IVL_DIR) -m tb_vpi $(TB_IVL_DIR)/tb.vvp \
+		+name=tb_smoke_icarus +stim=$(BUILD)/model/smoke.stim +exp=$(BUILD)/model/smoke.exp
+
+.PHONY: $(addprefix test-tb_,$(TB_CASES)) test-tb_smoke_icarus \
+	test-tb_global_reset $(addprefix test-tb_local_reset_,$(TB_UNITS)) test-tb_upset

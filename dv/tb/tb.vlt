@@ -1,0 +1,8 @@
+`verilator_config
+// Upsets and the memory preload reach these through VPI. The upsets are written
+// at the falling edge, and saying so keeps the logic behind the copies out of
+// the per-call input evaluation, which otherwise costs most of the run time.
+public_flat_rw -module "tk_tmr_reg" -var "copy0_reg" @(negedge clk)
+public_flat_rw -module "tk_tmr_reg" -var "copy1_reg" @(negedge clk)
+public_flat_rw -module "tk_tmr_reg" -var "copy2_reg" @(negedge clk)
+public_flat_rw -module "RM_IHPSG13_*" -var "mem"

@@ -1,0 +1,401 @@
+/* Testbench VPI helper: memory preload, upsets and wall clock */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <time.h>
+#include <vpi_user.h>
+
+#define MAX_TARGETS 65536
+#define NAME_LEN 512
+
+enum { KIND_TMR = 0, KIND_TMR_CFG = 1, KIND_RAM = 2, KIND_RAM_OTHER = 3 };
+
+struct target {
+  vpiHandle copy[3];
+  vpiHandle mem;
+  int kind;
+  int width;
+  int words;
+  char name[NAME_LEN];
+};
+
+static struct target *targets;
+static int target_count;
+static int scanned;
+static unsigned long long upset_state = 1;
+static int ram_used_words = 16;
+static int upset_count;
+
+/* Draw from a 64-bit linear congruential generator */
+static unsigned draw(void) {
+  upset_state = upset_state * 6364136223846793005ULL + 1442695040888963407ULL;
+  return (unsigned)(upset_state >> 33);
+}
+
+/* Find a variable of this very scope. Some simulators resolve a name upwards
+   through the hierarchy, so a bound checker would find its parent's copies. */
+static vpiHandle child(const char *scope, const char *name) {
+  char path[NAME_LEN * 2];
+  vpiHandle handle;
+  const char *full;
+
+  snprintf(path, sizeof path, "%s.%s", scope, name);
+  handle = vpi_handle_by_name(path, NULL);
+  if (!handle) {
+    return NULL;
+  }
+  full = vpi_get_str(vpiFullName, handle);
+  if (full && strcmp(full, path) != 0) {
+    return NULL;
+  }
+  return handle;
+}
+
+static void add_target(const char *scope, const char *definition) {
+  vpiHandle copy0 = child(scope, "copy0_reg");
+  vpiHandle mem = NULL;
+  struct target *t;
+
+  /* Only the SRAM macro models count as memories, not FIFO or other arrays */
+  if (!definition || strncmp(definition, "RM_IHPSG13_", 11) == 0) {
+    mem = child(scope, "mem");
+  }
+
+  if (!copy0 && !mem) {
+    return;
+  }
+  if (target_count >= MAX_TARGETS) {
+    return;
+  }
+  t = &targets[target_count];
+  memset(t, 0, sizeof *t);
+  snprintf(t->name, NAME_LEN, "%s", scope);
+  if (copy0) {
+    t->copy[0] = copy0;
+    t->copy[1] = child(scope, "copy1_reg");
+    t->copy[2] = child(scope, "copy2_reg");
+    if (!t->copy[1] || !t->copy[2]) {
+      return;
+    }
+    t->width = vpi_get(vpiSize, copy0);
+    t->kind = strstr(scope, ".u_cfg") ? KIND_TMR_CFG : KIND_TMR;
+  } else {
+    vpiHandle word = vpi_handle_by_index(mem, 0);
+    if (!word) {
+      return;
+    }
+    t->mem = mem;
+    t->words = vpi_get(vpiSize, mem);
+    t->width = vpi_get(vpiSize, word);
+    t->kind = strstr(scope, "neuron") ? KIND_RAM : KIND_RAM_OTHER;
+  }
+  target_count++;
+}
+
+/* Remember a scope name, and return 1 if it was seen before */
+#define SEEN_SLOTS (1 << 17)
+static char **seen;
+
+static int seen_before(const char *name) {
+  unsigned long hash = 5381;
+  const char *c;
+  unsigned slot;
+
+  if (!seen) {
+    seen = (char **)calloc(SEEN_SLOTS, sizeof *seen);
+  }
+  for (c = name; *c; c++) {
+    hash = hash * 33u + (unsigned char)*c;
+  }
+  slot = (unsigned)(hash & (SEEN_SLOTS - 1));
+  while (seen[slot]) {
+    if (strcmp(seen[slot], name) == 0) {
+      return 1;
+    }
+    slot = (slot + 1) & (SEEN_SLOTS - 1);
+  }
+  seen[slot] = strdup(name);
+  return 0;
+}
+
+static void walk(vpiHandle scope);
+
+static void walk_children(vpiHandle scope, PLI_INT32 relation) {
+  vpiHandle iter = vpi_iterate(relation, scope);
+  vpiHandle sub;
+
+  if (!iter) {
+    return;
+  }
+  while ((sub = vpi_scan(iter)) != NULL) {
+    walk(sub);
+  }
+}
+
+/* Walk the instance tree and keep every triplet and macro array. Simulators
+   differ in which of the two relations holds generate blocks and modules, so
+   follow both and visit each scope once. */
+static void walk(vpiHandle scope) {
+  const char *name = vpi_get_str(vpiFullName, scope);
+  const char *definition;
+  char copy[NAME_LEN];
+  char kind[NAME_LEN];
+  size_t length;
+
+  /* Copy the name first, because the returned string can be a shared buffer */
+  if (!name) {
+    return;
+  }
+  snprintf(copy, sizeof copy, "%s", name);
+
+  /* Bound checkers hold no copies of their own */
+  definition = vpi_get_str(vpiDefName, scope);
+  length = definition ? strlen(definition) : 0;
+  if (length > 4 && strcmp(definition + length - 4, "_chk") == 0) {
+    return;
+  }
+  if (definition) {
+    snprintf(kind, sizeof kind, "%s", definition);
+  }
+  if (seen_before(copy)) {
+    return;
+  }
+  add_target(copy, definition ? kind : NULL);
+  walk_children(scope, vpiInternalScope);
+  walk_children(scope, vpiModule);
+}
+
+static void scan_design(void) {
+  vpiHandle iter;
+  vpiHandle top;
+  int counts[4] = {0, 0, 0, 0};
+  int i;
+
+  if (scanned) {
+    return;
+  }
+  scanned = 1;
+  targets = (struct target *)calloc(MAX_TARGETS, sizeof *targets);
+  iter = vpi_iterate(vpiModule, NULL);
+  if (iter) {
+    while ((top = vpi_scan(iter)) != NULL) {
+      walk(top);
+    }
+  }
+  for (i = 0; i < target_count; i++) {
+    counts[targets[i].kind]++;
+  }
+  vpi_printf("upset scan: %d triplets outside configuration, %d in configuration, "
+             "%d weight macros, %d other macros\n",
+             counts[KIND_TMR], counts[KIND_TMR_CFG], counts[KIND_RAM], counts[KIND_RAM_OTHER]);
+}
+
+static void put_word(vpiHandle h, int width, const s_vpi_vecval *vec) {
+  s_vpi_value value;
+  (void)width;
+  value.format = vpiVectorVal;
+  value.value.vector = (s_vpi_vecval *)vec;
+  vpi_put_value(h, &value, NULL, vpiNoDelay);
+}
+
+/* Zero every word of every macro model */
+static int mem_clear(void) {
+  s_vpi_vecval zero[8];
+  int i;
+  int w;
+  int macros = 0;
+
+  scan_design();
+  memset(zero, 0, sizeof zero);
+  for (i = 0; i < target_count; i++) {
+    if (!targets[i].mem) {
+      continue;
+    }
+    for (w = 0; w < targets[i].words; w++) {
+      vpiHandle word = vpi_handle_by_index(targets[i].mem, w);
+      if (word) {
+        put_word(word, targets[i].width, zero);
+      }
+    }
+    macros++;
+  }
+  return macros;
+}
+
+static int kind_matches(int want, int kind) {
+  switch (want) {
+    case 0:
+      return kind == KIND_TMR || kind == KIND_TMR_CFG;
+    case 1:
+      return kind == KIND_RAM;
+    case 2:
+      return kind == KIND_TMR_CFG;
+    default:
+      return kind == KIND_TMR || kind == KIND_TMR_CFG || kind == KIND_RAM;
+  }
+}
+
+/* Flip one bit of one copy or one used word, kind 0 tmr, 1 ram, 2 cfg, 3 all */
+static int upset_flip(int want) {
+  int pool = 0;
+  int pick;
+  int i;
+  struct target *t = NULL;
+  vpiHandle h;
+  s_vpi_value value;
+  s_vpi_vecval vec[8];
+  int words;
+  int bit;
+  int index;
+
+  scan_design();
+  for (i = 0; i < target_count; i++) {
+    if (kind_matches(want, targets[i].kind)) {
+      pool++;
+    }
+  }
+  if (pool == 0) {
+    return -1;
+  }
+  pick = (int)(draw() % (unsigned)pool);
+  for (i = 0; i < target_count; i++) {
+    if (kind_matches(want, targets[i].kind)) {
+      if (pick == 0) {
+        t = &targets[i];
+        break;
+      }
+      pick--;
+    }
+  }
+  if (t->mem) {
+    int limit = t->words < ram_used_words ? t->words : ram_used_words;
+    index = (int)(draw() % (unsigned)limit);
+    h = vpi_handle_by_index(t->mem, index);
+  } else {
+    index = (int)(draw() % 3u);
+    h = t->copy[index];
+  }
+  if (!h || t->width > 256) {
+    return -1;
+  }
+  bit = (int)(draw() % (unsigned)t->width);
+  value.format = vpiVectorVal;
+  vpi_get_value(h, &value);
+  words = (t->width + 31) / 32;
+  memcpy(vec, value.value.vector, (size_t)words * sizeof vec[0]);
+  vec[bit / 32].aval ^= 1u << (bit % 32);
+  put_word(h, t->width, vec);
+  upset_count++;
+  vpi_printf("upset %d: %s %s[%d] bit %d\n", upset_count, t->name, t->mem ? "mem" : "copy",
+             index, bit);
+  return t->mem ? 1 : 0;
+}
+
+static double wall_seconds(void) {
+  struct timespec now;
+  clock_gettime(CLOCK_MONOTONIC, &now);
+  return (double)now.tv_sec + 1e-9 * (double)now.tv_nsec;
+}
+
+/* Entry points for DPI */
+#ifdef __cplusplus
+extern "C" {
+#endif
+int tb_mem_clear(void) { return mem_clear(); }
+
+void tb_upset_seed(int seed, int used_words) {
+  upset_state = (unsigned long long)(unsigned)seed * 2654435761ULL + 12345ULL;
+  if (used_words > 0) {
+    ram_used_words = used_words;
+  }
+}
+
+int tb_upset_flip(int kind) { return upset_flip(kind); }
+
+double tb_wall_seconds(void) { return wall_seconds(); }
+
+#ifdef __cplusplus
+}
+#endif
+
+#ifdef TB_VPI_SYSTF
+/* Entry points for simulators without DPI, as system tasks and functions */
+static int arg_int(vpiHandle args) {
+  vpiHandle arg = vpi_scan(args);
+  s_vpi_value value;
+  value.format = vpiIntVal;
+  vpi_get_value(arg, &value);
+  return value.value.integer;
+}
+
+static void return_int(int result) {
+  vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
+  s_vpi_value value;
+  value.format = vpiIntVal;
+  value.value.integer = result;
+  vpi_put_value(call, &value, NULL, vpiNoDelay);
+}
+
+static PLI_INT32 systf_mem_clear(PLI_BYTE8 *data) {
+  (void)data;
+  return_int(mem_clear());
+  return 0;
+}
+
+static PLI_INT32 systf_upset_seed(PLI_BYTE8 *data) {
+  vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
+  vpiHandle args = vpi_iterate(vpiArgument, call);
+  int seed = arg_int(args);
+  int used = arg_int(args);
+  (void)data;
+  vpi_free_object(args);
+  tb_upset_seed(seed, used);
+  return 0;
+}
+
+static PLI_INT32 systf_upset_flip(PLI_BYTE8 *data) {
+  vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
+  vpiHandle args = vpi_iterate(vpiArgument, call);
+  int kind = arg_int(args);
+  (void)data;
+  vpi_free_object(args);
+  return_int(upset_flip(kind));
+  return 0;
+}
+
+static PLI_INT32 systf_wall(PLI_BYTE8 *data) {
+  vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
+  s_vpi_value value;
+  (void)data;
+  value.format = vpiRealVal;
+  value.value.real = wall_seconds();
+  vpi_put_value(call, &value, NULL, vpiNoDelay);
+  return 0;
+}
+
+static PLI_INT32 sized_int(PLI_BYTE8 *data) {
+  (void)data;
+  return 32;
+}
+
+static void register_one(const char *name, PLI_INT32 (*call)(PLI_BYTE8 *), int type, int ftype) {
+  s_vpi_systf_data tf;
+  memset(&tf, 0, sizeof tf);
+  tf.type = type;
+  tf.sysfunctype = ftype;
+  tf.tfname = (PLI_BYTE8 *)name;
+  tf.calltf = call;
+  tf.sizetf = ftype == vpiIntFunc ? sized_int : NULL;
+  vpi_register_systf(&tf);
+}
+
+static void register_all(void) {
+  register_one("$tb_mem_clear", systf_mem_clear, vpiSysFunc, vpiIntFunc);
+  register_one("$tb_upset_seed", systf_upset_seed, vpiSysTask, 0);
+  register_one("$tb_upset_flip", systf_upset_flip, vpiSysFunc, vpiIntFunc);
+  register_one("$tb_wall_seconds", systf_wall, vpiSysFunc, vpiRealFunc);
+}
+
+void (*vlog_startup_routines[])(void) = {register_all, 0};
+#endif
