@@ -470,7 +470,7 @@ A ``mission_time_valid_i`` strobe during cycle n holds mission_time_i[20:0] as
 the pending mission time from n + 1 on. The pending value is used and cleared by
 the next second restart caused by a PPS edge. If a strobe and that restart fall
 in one cycle, the restart uses the older value and the new one stays pending.
-A new TIME_NOMINAL or TIME_TOLERANCE is used by the time tag from the second
+A new TIME_NOMINAL or TIME_TOLERANCE is used by the time tag from the third
 cycle after the active set changes. After reset the time tag is 0 and the block
 is locked. Events carry FLYWHEEL
 when the time tag flywheels during their window.

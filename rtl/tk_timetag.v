@@ -40,7 +40,7 @@ module tk_timetag (
 
   assign pps_edge = pps_sync && !pps_prev;
 
-  wire [4:0] state_mismatch;
+  wire [5:0] state_mismatch;
 
   // Hold the time tag state
   wire [CYC_W-1:0] cyc;
@@ -83,8 +83,29 @@ module tk_timetag (
     end
   endfunction
 
+  // Hold a local copy of the configuration ahead of the limit adders. It is
+  // reloaded in every cycle, and reset to the reset configuration so that the
+  // limits are right from the first cycle after reset.
+  localparam [CYC_W-1:0] RESET_NOMINAL = `TK_DEF_TIME_NOMINAL;
+  localparam [TOL_W-1:0] RESET_TOLERANCE = `TK_DEF_TIME_TOLERANCE;
+
+  wire [CYC_W-1:0] cfg_nominal;
+  wire [TOL_W-1:0] cfg_tolerance;
+
+  tk_tmr_reg #(
+      .WIDTH(CYC_W + TOL_W),
+      .RESET_VALUE({RESET_TOLERANCE, RESET_NOMINAL})
+  ) u_cfg (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({cfg_tolerance_i, cfg_nominal_i}),
+      .q_o       ({cfg_tolerance, cfg_nominal}),
+      .mismatch_o(state_mismatch[5])
+  );
+
   // Register the period limits, so that a new nominal or tolerance is used
-  // one cycle after it arrives. Copies are refreshed in every cycle, reset included.
+  // two cycles after it arrives
   wire [WIDE_W-1:0] nominal;
   wire [WIDE_W-1:0] nominal_less_one;
   wire [WIDE_W-1:0] period_min;
@@ -94,9 +115,9 @@ module tk_timetag (
   wire [WIDE_W-1:0] half_less_one;
   wire [WIDE_W-1:0] wrap_nominal;
   wire [WIDE_W-1:0] wrap_half;
-  wire [WIDE_W-1:0] nominal_wide = {1'b0, cfg_nominal_i};
-  wire [WIDE_W-1:0] tolerance_wide = {{(WIDE_W - TOL_W) {1'b0}}, cfg_tolerance_i};
-  wire [WIDE_W-1:0] half_wide = {2'b00, cfg_nominal_i[CYC_W-1:1]};
+  wire [WIDE_W-1:0] nominal_wide = {1'b0, cfg_nominal};
+  wire [WIDE_W-1:0] tolerance_wide = {{(WIDE_W - TOL_W) {1'b0}}, cfg_tolerance};
+  wire [WIDE_W-1:0] half_wide = {2'b00, cfg_nominal[CYC_W-1:1]};
   wire [WIDE_W-1:0] min_wide;
   wire [WIDE_W-1:0] max_wide;
   wire [WIDE_W-1:0] nominal_less_one_wide;
@@ -165,11 +186,34 @@ module tk_timetag (
   assign add_carry[5] = 1'b0;
   assign wrap_half_wide = add_sum[5*WIDE_W+:WIDE_W];
 
+  // Form the limits of the reset configuration
+  localparam [WIDE_W-1:0] RESET_N = {1'b0, RESET_NOMINAL};
+  localparam [WIDE_W-1:0] RESET_T = {{(WIDE_W - TOL_W) {1'b0}}, RESET_TOLERANCE};
+  localparam [WIDE_W-1:0] RESET_HALF = RESET_N >> 1;
+  localparam [WIDE_W-1:0] RESET_N_LESS_ONE = RESET_N - 1'b1;
+  localparam [WIDE_W-1:0] RESET_MIN = RESET_N - RESET_T;
+  localparam [WIDE_W-1:0] RESET_MIN_LESS_ONE = RESET_MIN - 1'b1;
+  localparam [WIDE_W-1:0] RESET_MAX = RESET_N + RESET_T;
+  localparam [WIDE_W-1:0] RESET_HALF_LESS_ONE = RESET_HALF - 1'b1;
+  localparam [WIDE_W-1:0] RESET_WRAP_NOMINAL = {RESET_N_LESS_ONE[CYC_W-1:0], 1'b1};
+  localparam [WIDE_W-1:0] RESET_WRAP_HALF = RESET_N + RESET_HALF - 1'b1;
+
   tk_tmr_reg #(
-      .WIDTH(9 * WIDE_W)
+      .WIDTH(9 * WIDE_W),
+      .RESET_VALUE({
+        RESET_N,
+        RESET_N_LESS_ONE,
+        RESET_MIN,
+        RESET_MIN_LESS_ONE,
+        RESET_MAX,
+        RESET_HALF,
+        RESET_HALF_LESS_ONE,
+        RESET_WRAP_NOMINAL,
+        RESET_WRAP_HALF
+      })
   ) u_limits (
       .clk(clk),
-      .rst_n(1'b1),
+      .rst_n(rst_n),
       .load_i(1'b1),
       .d_i({
         nominal_wide,
@@ -220,21 +264,9 @@ module tk_timetag (
     1'b1
   };
 
-  // Flags of the first cycle after reset, from the configuration without
-  // the limit adders. N - T is 0 when N equals T, and 1 when N + ~T wraps to
-  // zero, which holds where the bitwise sum equals the shifted carries.
-  wire [WIDE_W-1:0] tolerance_inverse = ~tolerance_wide;
-  wire min_is_zero = nominal_wide == tolerance_wide;
-  wire min_is_one =
-      (nominal_wide ^ tolerance_inverse) ==
-      {nominal_wide[WIDE_W-2:0] | tolerance_inverse[WIDE_W-2:0], 1'b0};
-  wire [FLAG_W-1:0] flags_reset = {
-    min_is_zero || min_is_one,
-    cfg_nominal_i == {CYC_W{1'b0}} && cfg_tolerance_i == {TOL_W{1'b0}},
-    cfg_nominal_i[CYC_W-1:1] == {(CYC_W - 1) {1'b0}},
-    cfg_nominal_i[CYC_W-1:2] == {(CYC_W - 2) {1'b0}},
-    min_is_zero,
-    1'b1
+  // Flags of the first cycle after reset, from the reset limits
+  localparam [FLAG_W-1:0] RESET_FLAGS = {
+    RESET_MIN <= ONE, RESET_MAX == ZERO, RESET_N <= ONE, RESET_HALF <= ONE, RESET_MIN == ZERO, 1'b1
   };
 
   // Flags of the counting candidates, c + 1 and spacing + 1
@@ -253,12 +285,13 @@ module tk_timetag (
   wire [1:0] flags_spacing_one = {at_least(ONE, period_min), at_least(period_max, ONE)};
 
   tk_tmr_reg #(
-      .WIDTH(FLAG_W)
+      .WIDTH(FLAG_W),
+      .RESET_VALUE(RESET_FLAGS)
   ) u_flags (
       .clk       (clk),
-      .rst_n     (1'b1),
+      .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       (rst_n ? flags_next : flags_reset),
+      .d_i       (flags_next),
       .q_o       (flags),
       .mismatch_o(state_mismatch[4])
   );

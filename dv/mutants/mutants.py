@@ -210,7 +210,11 @@ def run_one(row, work, timeout):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line-gone"
+        # Follow a line that other edits moved, as long as its text is unique
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line-gone"
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
