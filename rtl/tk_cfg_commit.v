@@ -324,7 +324,9 @@ module tk_cfg_commit #(
     state_d = state_q;
     step_d = step_q + 1'b1;
     host_pending_d = host_pending_q | host_req_i;
-    mask_pending_d = mask_pending_q | mask_request_i;
+    // The monitor holds its request until the mask is applied, so follow the level
+    // rather than latch it, or an applied request would start an empty sequence.
+    mask_pending_d = mask_request_i;
     safe_pending_d = safe_pending_q | safe_request_i;
     seq_host_d = seq_host_q;
     seq_mask_d = seq_mask_q;

@@ -232,7 +232,8 @@ def run_one(row, work, timeout):
     log = proc.stdout + proc.stderr
     with open(os.path.join(dest, "run.log"), "w", encoding="utf-8") as handle:
         handle.write(log)
-    if "Exiting due to" in log and "PASS " not in log and "FAIL " not in log:
+    # A compile error is no kill, whatever the test then prints
+    if "Exiting due to" in log or "I give up" in log or "error(s) during elaboration" in log:
         return "no-build"
     if proc.returncode != 0 or ("FAIL " + row["test"]) in log:
         return "killed"

@@ -35,6 +35,15 @@ module tb_cfg;
   // Unit environment
   reg [9:0] unit_rst = 0;
   reg window_busy = 0, in_flight = 0, mask_request = 0, safe_request = 0, flywheel = 0;
+
+  // Hold a raised mask request until a copy step applies it, as the health monitor does
+  reg mask_held = 0;
+  wire mask_request_level = mask_request | mask_held;
+  always @(posedge clk) begin
+    if (!rst_n) mask_held <= 1'b0;
+    else if (mask_apply) mask_held <= 1'b0;
+    else if (mask_request) mask_held <= 1'b1;
+  end
   reg [47:0] snap_elapsed, snap_live, snap_dead, snap_time;
   reg [31:0] event_number = 0;
   reg [5*32-1:0] class_counts;
@@ -127,7 +136,7 @@ module tb_cfg;
       .unit_rst_i            (unit_rst),
       .window_busy_i         (window_busy),
       .events_in_flight_i    (in_flight),
-      .mask_request_i        (mask_request),
+      .mask_request_i        (mask_request_level),
       .safe_request_i        (safe_request),
       .commit_inhibit_o      (commit_inhibit),
       .flush_o               (flush),

@@ -456,7 +456,7 @@ task automatic test_commit();
     check_outputs("after mask update");
   end
 
-  $display("[%0d] requests during a sequence wait for the next", cycle);
+  $display("[%0d] requests after the copy step wait for the next sequence", cycle);
   begin
     int seq_before = seq_count, apply_before = apply_count;
     bit [31:0] count_before, count_after;
@@ -467,7 +467,7 @@ task automatic test_commit();
     @(posedge clk);
     #1;
     mask_request = 0;
-    wait (commit_inhibit);
+    wait (mask_apply);
     repeat (5) @(posedge clk);
     #1;
     mask_request = 1;
