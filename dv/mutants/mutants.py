@@ -152,10 +152,13 @@ def draw(args):
                 if (file_path, number) not in taken:
                     pools[kind].append("%s\t%s\t%d\t%s" % (unit, file_path, number, tests[0]))
     half = args.count // 2
-    picked = (spread(shuf(pools["control"], args.seed), half) +
-              spread(shuf(pools["data"], args.seed), args.count - half))
+    if args.kind:
+        picked = spread(shuf(pools[args.kind], args.seed), args.count)
+    else:
+        picked = (spread(shuf(pools["control"], args.seed), half) +
+                  spread(shuf(pools["data"], args.seed), args.count - half))
     rows = []
-    next_id = len(taken) + 1
+    next_id = len(taken) + 1 + args.left
     for entry in picked:
         unit, path, number, test = entry.split("\t")
         with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
@@ -223,20 +226,22 @@ def run_one(row, work, timeout):
                           check=False)
     if lint.returncode != 0 and "syntax error" in (lint.stdout + lint.stderr):
         return "no-build"
-    try:
-        proc = subprocess.run(["make", "--no-print-directory", "test-" + row["test"],
-                               "BUILD=" + os.path.join(dest, "build")], cwd=dest,
-                              capture_output=True, text=True, timeout=timeout, check=False)
-    except subprocess.TimeoutExpired:
-        return "survived (wall-clock time-out)"
-    log = proc.stdout + proc.stderr
-    with open(os.path.join(dest, "run.log"), "w", encoding="utf-8") as handle:
-        handle.write(log)
-    # A compile error is no kill, whatever the test then prints
-    if "Exiting due to" in log or "I give up" in log or "error(s) during elaboration" in log:
-        return "no-build"
-    if proc.returncode != 0 or ("FAIL " + row["test"]) in log:
-        return "killed"
+    # The test column may name several tests; any one that fails kills the mutant
+    for test in row["test"].split(","):
+        try:
+            proc = subprocess.run(["make", "--no-print-directory", "test-" + test,
+                                   "BUILD=" + os.path.join(dest, "build")], cwd=dest,
+                                  capture_output=True, text=True, timeout=timeout, check=False)
+        except subprocess.TimeoutExpired:
+            return "survived (wall-clock time-out)"
+        log = proc.stdout + proc.stderr
+        with open(os.path.join(dest, "run-%s.log" % test), "w", encoding="utf-8") as handle:
+            handle.write(log)
+        # A compile error is no kill, whatever the test then prints
+        if "Exiting due to" in log or "I give up" in log or "error(s) during elaboration" in log:
+            return "no-build"
+        if proc.returncode != 0 or ("FAIL " + test) in log:
+            return "killed by " + test
     return "survived"
 
 
@@ -247,6 +252,8 @@ def run(args):
         with open(os.path.join(HERE, "ci_units.txt"), encoding="utf-8") as handle:
             ci_units = {line.split("#", 1)[0].strip() for line in handle} - {""}
     rows = [row for row in read_table() if not args.ci or row["unit"] in ci_units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
     work = os.path.join(ROOT, args.build, "mutants")
     os.makedirs(work, exist_ok=True)
     print("mutants: running %d of the table's rows" % len(rows), flush=True)
@@ -268,7 +275,7 @@ def run(args):
             print("  %s %-12s %-24s:%-4s %-14s %s" % (row["id"], row["unit"], row["file"],
                                                      row["line"], row["operator"], verdict),
                   flush=True)
-            if verdict == "killed":
+            if verdict.startswith("killed"):
                 killed += 1
             elif verdict in ("no-build", "line-gone"):
                 print("    %s must leave the table: %s" % (row["id"], verdict))
@@ -290,11 +297,15 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="tiaki-trg")
     draw_parser.add_argument("--add", action="store_true")
+    draw_parser.add_argument("--kind", choices=["control", "data"], default="")
+    draw_parser.add_argument("--left", type=int, default=0,
+                             help="rows that have left the table, so ids are not reused")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--build", default="build")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--ids", default="")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

@@ -1,0 +1,49 @@
+Known issues
+============
+
+Each entry names a test, target or feature that does not yet meet the
+requirements, with the reason. Tests listed here stay in the suite, and
+``dv/known_failures.txt`` names the failing ones so that ``make test`` reports
+them apart.
+
+Verification
+------------
+
+- The formal proof ``flight_fifo`` is bounded at 120 cycles, which reaches
+  about 60 events in flight, not the worst case of 127 near cycle 256. The
+  queue's never-full rule at full occupancy is shown only by simulation
+  (``trigger_latency`` reaches 127) and by the assertion in the trigger
+  checker.
+- The formal proof ``decision_latency`` is bounded at 100 cycles and fixes
+  L = 96, W = 1, a zero summary and no neural data. Symbolic latency and
+  window sizes did not finish in reasonable time.
+- The watchdog proof uses timeouts of 4 to 8 cycles, below the specified
+  minimum of 64, to stay small.
+- No 32-bit event or class counter can wrap in simulation time. Counter wrap
+  is tested by writing near-wrap values into all three copies of a counter in
+  the ``counters`` unit test, and the top-level ``tb_counter_wrap`` case wraps
+  the 16-bit time base and prescale counts only.
+- Line and branch coverage, the layout flow (``make pnr``), the equivalence
+  check of routed netlists and the gate-level test are not run yet.
+- The single-copy upset test has been run on the RTL only. The same test on a
+  routed netlist, asked for by the second review, waits for the layout flow.
+
+Design
+------
+
+- The shadow configuration set has no scrubber. A single-bit error is
+  corrected on every read, but two upsets in one shadow word between host
+  writes make it uncorrectable, which refuses the next commit and enters safe
+  mode.
+- The CRC accumulator used during a configuration copy, and the read-back
+  register of the background sweep, are not triplicated. An upset there during
+  a copy gives a false CRC fault, which leads to a safe load.
+- The heartbeats of the health monitor and of the three neural units follow
+  the time base from the counters unit rather than a counter of their own. A
+  stuck time base would therefore stop them all, together with the trigger.
+- A byte slip of a locked link is recovered within 42 cycles of the first
+  frame at the new alignment, because lock must first drop after four
+  discarded frames. The 32-cycle relock bound holds from the first clean frame
+  after the loss.
+
+@TIMING@
