@@ -27,6 +27,16 @@ Verification
   check of routed netlists and the gate-level test are not run yet.
 - The single-copy upset test has been run on the RTL only. The same test on a
   routed netlist, asked for by the second review, waits for the layout flow.
+- The top-level smoke case under Icarus takes about 16 minutes (an 8-minute
+  compile and under 20 cycles per second), so it runs under ``make test-long``
+  and not in ``make test``.
+- No top-level case cuts a message with a local reset of the event output, so
+  the abort word and the resend are covered by the ``evt_out_reset`` unit test
+  only.
+- The ``msg_rel_commit`` and ``dead_rel_commit`` lines of the event file format
+  are not implemented in the testbench, and no periodic-trigger case is
+  checked at the top level, because the periodic phase starts at a flush cycle
+  that the model cannot predict.
 
 Design
 ------
@@ -46,4 +56,11 @@ Design
   discarded frames. The 32-cycle relock bound holds from the first clean frame
   after the loss.
 
-@TIMING@
+Implementation
+--------------
+
+- Timing is met only before placement (``make synth``, +0.49 ns at 10.42 ns
+  at the slow corner). Hold, placed wire delays and the fast corner wait for
+  the layout flow, which has not been run.
+- The input and output delays of the ports (3.10 ns, 30 percent of the cycle)
+  are an assumed budget, because the integrating system has not given one.
