@@ -45,13 +45,29 @@ lint-verilator:
 		$(addprefix -v ,$(MACRO_MODELS)) dv/lint/waivers.vlt 2>&1 | tee $(BUILD)/lint/verilator_proof.log; \
 		test $${PIPESTATUS[0]} -eq 0
 
+# slang waivers, each with its reason:
+#   unused-net, unused-but-set-net: the unused_* nets that collect bits no logic reads on
+#     purpose (the form Verilator's unused check accepts), and FIFO status that only a bound
+#     checker reads
+#   unused-subroutine: constant functions of the shared configuration map, included whole
+#     where a module needs only some of them
+#   unused-port: tk_coinc takes the whole link bundle of tk_top and needs neither the frame
+#     strobe nor the front-end flags, which the tower state already folds in
+#   arith-op-mismatch: part-select bases that multiply a slot number by a parameter
+SLANG_WAIVERS := -Wno-unused-net -Wno-unused-but-set-net -Wno-unused-subroutine \
+	-Wno-unused-port -Wno-arith-op-mismatch
+
 lint-slang:
 	@echo "lint: slang on the shipped and proof builds"
 	@mkdir -p $(BUILD)/lint
-	$(SLANG) --top $(TOP) -Irtl -f $(RTL_F) $(MACRO_MODELS) -Weverything \
+	$(SLANG) --top $(TOP) -Irtl -f $(RTL_F) $(MACRO_MODELS) -Weverything $(SLANG_WAIVERS) \
 		2>&1 | tee $(BUILD)/lint/slang.log; test $${PIPESTATUS[0]} -eq 0
-	$(SLANG) --top $(TOP) -Irtl -f $(PROOF_F) $(MACRO_MODELS) -Weverything \
+	@grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang.log || \
+		{ echo "lint: slang warnings in the shipped build"; exit 1; }
+	$(SLANG) --top $(TOP) -Irtl -f $(PROOF_F) $(MACRO_MODELS) -Weverything $(SLANG_WAIVERS) \
 		2>&1 | tee $(BUILD)/lint/slang_proof.log; test $${PIPESTATUS[0]} -eq 0
+	@grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang_proof.log || \
+		{ echo "lint: slang warnings in the proof build"; exit 1; }
 
 # Run every registered test in parallel
 test:

@@ -104,7 +104,8 @@ module tk_neuron_bank #(
 
   // Uncorrectable row marks
   reg [`TK_BANK_ROWS-1:0] mark_reg;
-  wire dec_row_used = ({1'b0, dec_slot_i} < N_ROWS);
+  localparam [`TK_TICK_W:0] ROWS_USED = N_ROWS;
+  wire dec_row_used = ({1'b0, dec_slot_i} < ROWS_USED);
   wire row_marked = mark_reg[dec_slot_i];
   wire mark_set = double_reg && dec_row_used && !row_marked;
 

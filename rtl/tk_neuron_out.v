@@ -75,7 +75,8 @@ module tk_neuron_out #(
   );
 
   // Gate row r by the spikes of core r
-  wire row_used = ({1'b0, dec_slot} < N_CORES);
+  localparam [SW:0] ROWS_USED = N_CORES;
+  wire row_used = ({1'b0, dec_slot} < ROWS_USED);
   wire [N_NPC-1:0] core_spikes;
   wire active = row_used && !bank_double && !bank_row_marked;
 

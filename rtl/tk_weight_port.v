@@ -63,7 +63,9 @@ module tk_weight_port #(
   wire [SW-1:0] go_phase = row_slot + WRITE_PHASE[SW-1:0] - 1'b1;
   wire [SW-1:0] capture_phase = row_slot + READ_PHASE[SW-1:0];
   wire addressed = wt_req_i && (wt_addr_i[ADDR_W-1] == LAYER[0]);
-  wire bad_target = ({1'b0, idx_reg} >= N_IDX) || ({1'b0, row_reg} >= N_ROWS);
+  localparam [IW:0] IDX_LIMIT = N_IDX;
+  localparam [RW:0] ROW_LIMIT = N_ROWS;
+  wire bad_target = ({1'b0, idx_reg} >= IDX_LIMIT) || ({1'b0, row_reg} >= ROW_LIMIT);
   wire go = (state_reg == ST_WRITE) && (phase_i == go_phase);
   wire capture = (state_reg == ST_READ) && (phase_i == capture_phase);
 
