@@ -90,7 +90,7 @@ that covers it. Test names are the names that ``make test`` prints.
      - APB writes during a commit let words of the next configuration into the active set, past the range check.
      - High
      - Shadow accesses wait with PREADY low from the commit request until the copy ends.
-     - cfg_commit (a shadow write queued behind the commit completes after the copy, and the older value is applied)
+     - cfg_commit (shadow writes queued behind the commit request and during its drain complete after the copy, and the older value is applied)
    * - 16
      - A local reset of the coincidence unit cleared an open window, so its event was never decided.
      - High

@@ -426,6 +426,38 @@ task automatic test_commit();
   rd_check(16'(`TK_REG_TILE_BASE + 8), shadow_img['h102]);
   host_commit(0);
 
+  $display("[%0d] shadow write held while the commit drains", cycle);
+  begin
+    bit flushed = 0;
+    window_busy = 1;
+    wr(`TK_REG_CTRL, 32'h1);
+    active_img = shadow_img;
+    fork
+      begin
+        wait (commit_inhibit);
+        repeat (8) @(posedge clk);
+        #1;
+        wr(`TK_REG_LATENCY, 32'd151);
+        if (!flushed) fail("shadow write completed while the commit was draining");
+      end
+      begin
+        wait (commit_inhibit);
+        repeat (40) @(posedge clk);
+        #1;
+        window_busy = 0;
+      end
+      begin
+        wait (commit_inhibit);
+        @(posedge flush);
+        flushed = 1;
+      end
+    join
+    wait_commit_idle();
+    if (cfg_latency == 151) fail("commit took a shadow write made while it drained");
+    rd_check(`TK_REG_LATENCY, 151);
+    host_commit(0);
+  end
+
   $display("[%0d] the four modes", cycle);
   for (int m = 0; m < 4; m++) begin
     wr(`TK_REG_MODE, m);
