@@ -23,6 +23,9 @@ Verification
   is tested by writing near-wrap values into all three copies of a counter in
   the ``counters`` unit test, and the top-level ``tb_counter_wrap`` case wraps
   the 16-bit time base and prescale counts only.
+- ``make ci`` took 35 minutes on 8 cores in a fresh clone, over the aim of
+  ten minutes. Most of it is Verilator compiling the unit testbenches and the
+  30 mutant copies.
 - Line and branch coverage, the layout flow (``make pnr``), the equivalence
   check of routed netlists and the gate-level test are not run yet.
 - The single-copy upset test has been run on the RTL only. The same test on a
