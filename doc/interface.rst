@@ -497,7 +497,12 @@ Word  Name      Content
 The CRC is the common CRC-32 (reflected polynomial 0x04C11DB7, initial value
 0xFFFFFFFF, final XOR 0xFFFFFFFF, as in zlib) over the words' bytes in order,
 least significant byte of each word first. TLAST is set on word 7 only.
-Messages leave in decision order, with no fixed delay.
+Messages leave in decision order. With a the accept cycle of a message and h
+the cycle of the TLAST handshake of the message before it, word 0 is driven
+with TVALID high from cycle max(a + 2, h + 2), and every later word from the
+cycle after the handshake of the word before it. With TREADY held high a
+message therefore takes eight consecutive cycles, and back-to-back messages
+have one idle cycle between them.
 
 The message queue has four slots. A message occupies its slot from cycle a + 1
 after its accept at cycle a, up to and including the cycle of its TLAST
@@ -520,9 +525,60 @@ engine runs one sequence at a time:
 5. Flush. For one cycle f the delay lines, stretchers, window edge detectors, spike queue, membranes and refractory counts are cleared, and the periodic pulse restarts.
 6. Settle. Windows stay inhibited to cycle f + 128 inclusive. A window can open at f + 129.
 
-COMMIT_TIME holds ELAPSED[31:0] of cycle f. STATUS.COMMIT_BUSY is high from the
-request until the settle time ends. Events that opened before the inhibit are
-decided normally with the old set, so no event ever sees two configurations.
+COMMIT_TIME holds ELAPSED[31:0] of cycle f. Events that opened before the
+inhibit are decided normally with the old set, so no event ever sees two
+configurations.
+
+Sequence timing
+^^^^^^^^^^^^^^^
+
+Every step has a fixed length except the drain, whose end follows from the
+events in flight, so the whole sequence can be predicted from its request
+cycle r. The request cycle of each kind is:
+
+==========  ===================================================================
+Request     Cycle r
+==========  ===================================================================
+Host        the access cycle of the write that sets CTRL.COMMIT
+Mask        the cycle in which ``mask_request`` rises, which is a cycle with ELAPSED mod 256 = 0 that follows a sweep end at which the staged and active auto-masks differ (see health monitor)
+Safe        the cycle in which the watchdog requests safe mode, which is the first reset cycle of the local reset that reaches WD_LIMIT, or the cycle after a CFG_ECC or CFG_CRC fault is raised
+==========  ===================================================================
+
+The engine takes a pending request at cycle s. When the engine is idle, s = r + 1.
+When a sequence is running, the request waits, and s is the cycle after that
+sequence's settle time ends (f + 129 of that sequence). When several requests
+are pending at s, a safe request is taken first, then a host request, then a
+mask request. A mask request that is pending at s joins a safe or host sequence.
+
+The steps then take these cycles, with i the first inhibit cycle, d the last
+drain cycle and f the flush cycle:
+
+=============  ==========================================  ==========================================
+Step           Host sequence                               Mask-only or safe sequence
+=============  ==========================================  ==========================================
+Check          s + 1 to s + 453 (453 cycles)               none
+Inhibit        i = s + 454, two cycles                     i = s + 1, two cycles
+Drain          i + 2 to d                                  i + 2 to d
+Copy           d + 1 to d + 454 (454 cycles)               safe: d + 1 to d + 454, mask only: d + 1
+Flush          f = d + 455                                 safe: f = d + 455, mask only: f = d + 2
+Settle         f + 1 to f + 128                            f + 1 to f + 128
+=============  ==========================================  ==========================================
+
+The drain ends at d = max(i + 2, D + 1), where D is the latest decision cycle
+t0 + L of the events whose window opened before i, and d = i + 2 when there is
+none. An event counts from its opening cycle t0 to its decision cycle, so an
+event that opens at i - 1 holds the drain until t0 + L + 1. The pending
+auto-mask is applied at cycle d + 1, and the monitor sees the new active mask
+from d + 2.
+
+A host commit refused by its check sets COMMIT_REFUSED at cycle s + 454. If no
+mask request joined it, the sequence ends there and the engine is idle from
+s + 454, so no window is inhibited. If a mask request joined it, the sequence
+goes on from the inhibit as a mask-only sequence.
+
+Windows are inhibited, and the cycles are dead, from i to f + 128 inclusive.
+STATUS.COMMIT_BUSY is high from r + 1 to f + 128, and longer while another
+request is pending.
 
 A host commit copies the shadow set only. An auto-mask update from the health
 monitor runs the same sequence without the check and copy of the shadow set,
