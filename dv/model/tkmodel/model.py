@@ -17,6 +17,7 @@ from .intervals import Lookup, clip, intersect, merge, shift, stretch, union
 from .links import LinkReceiver
 from .neural import TICK, NeuronLayers, encode_spikes, nn_window
 from .timetag import TimeTag
+from .watchdog import Watchdog
 
 SETTLE = 128
 MSG_SLOTS = 4
@@ -80,6 +81,7 @@ class Model:
         stim = self.stim
         cfg0 = stim.active.view()
         self.cfg0 = cfg0
+        self.watchdog = Watchdog(stim)
         self.time = TimeTag(
             cfg0.time_nominal, cfg0.time_tolerance, stim.pps, [(c, v) for c, v in stim.mtime], self.horizon
         )
@@ -103,6 +105,7 @@ class Model:
         for other in outcomes[1:]:
             if other != first:
                 raise ModelError("expected values depend on the output timing, change the case")
+        self.watchdog.after_decisions(self)
         return self
 
     # Readout levels and pulses
@@ -146,14 +149,21 @@ class Model:
                 busy_until = commit.flush + SETTLE + 1
         self.masks = masks
         self.mask_commits = mask_commits
+        for cycle, cfg in self.watchdog.safe_loads:
+            safe = Commit(cycle, False, cfg)
+            safe.mask = False
+            safe.safe = True
+            commits.append(safe)
         self.commits = sorted(commits + mask_commits, key=lambda c: c.request)
-        self.inhibits = Lookup(merge([(c.inhibit, c.flush + SETTLE + 1) for c in self.commits]))
+        self.inhibits = Lookup(
+            merge([(c.inhibit, c.flush + SETTLE + 1) for c in self.commits] + self.watchdog.inhibit_spans)
+        )
 
     def _epochs(self):
         epochs = [(0, self.cfg0)]
         cfg = self.cfg0
         for commit in self.commits:
-            if commit.host and commit.cfg is not None:
+            if commit.cfg is not None:
                 cfg = commit.cfg.view()
             epochs.append((commit.flush + 1, cfg))
         return epochs
@@ -355,6 +365,7 @@ class Model:
                 if self.time.flywheel_in(n, last_cycle):
                     s |= 1 << C.FLYWHEEL
                 event.summary = s
+                self.watchdog.check_window(n, last_cycle)
                 self.events.append(event)
                 next_allowed = n + cfg.window + 1
                 last_decision = max(last_decision, event.decision)
@@ -367,9 +378,11 @@ class Model:
                 if busy:
                     drain = max(drain, max(ev.t0 + ev.window + 1 for ev in busy))
                 commit_next.flush = drain + COPY_CYCLES
-                if drain > commit_next.inhibit + DRAIN_START and not commit_next.host:
+                if drain > commit_next.inhibit + DRAIN_START and commit_next.mask:
                     self.warnings.append("mask update at %d waited for events in flight" % commit_next.request)
-        self.inhibits = Lookup(merge([(c.inhibit, c.flush + SETTLE + 1) for c in self.commits]))
+        self.inhibits = Lookup(
+            merge([(c.inhibit, c.flush + SETTLE + 1) for c in self.commits] + self.watchdog.inhibit_spans)
+        )
 
     # Spike encoder and neuron layers
     def _neural(self):
@@ -411,7 +424,7 @@ class Model:
         last_tick = self.horizon // TICK
         for k in range(last_tick + 1):
             tick_end = k * TICK + TICK - 1
-            if held(tick_end):
+            if held(tick_end) or self.watchdog.neural_held(k):
                 layers.clear()
                 self.nn_flags[k] = 1 << 3
                 continue
@@ -490,6 +503,7 @@ class Model:
             cfg = event.cfg
             n = event.decision
             dead = busy_look.at(n) or any(a + 1 <= n <= a + d for a, d in deadtime[-4:])
+            dead = dead or self.watchdog.decision_dead(n)
             occupied = sum(1 for a, done in slots if a + 1 <= n <= done)
             if occupied >= MSG_SLOTS:
                 dead = True
@@ -521,6 +535,7 @@ class Model:
             classes[event.klass] += 1
             if event.klass == C.ACCEPTED:
                 deadtime.append((n, cfg.deadtime))
+                self.watchdog.check_deadtime(n, cfg.deadtime)
                 tag, _ = self.time.at(n)
                 event.tag = tag
                 words = [
@@ -562,6 +577,7 @@ class Model:
                 dead.append((full_start, cycle))
                 full_start = None
         dead += [(c.inhibit, c.flush + SETTLE + 1) for c in self.commits]
+        dead += self.watchdog.dead_spans
         self.dead_runs = merge(dead)
         return (
             [(ev.t0, ev.klass, ev.fired, ev.passed) for ev in self.events],
@@ -590,13 +606,16 @@ class Model:
         cfg = self.cfg_at(self.horizon)
         held = self.held(self.horizon - 1)
         flywheel = self.time.flywheel_at(self.horizon - 1)
-        status = cfg.mode << 4 | int(flywheel) << 6 | int(held) << 7 | int(self.stim.refused) << 1
-        regs.append((C.STATUS, status, 0xF6))
         final = self.stim.active
+        safe = False
         for commit in self.commits:
-            if commit.host and commit.cfg is not None:
+            if commit.cfg is not None:
                 final = commit.cfg
+                safe = getattr(commit, "safe", False)
+        status = cfg.mode << 4 | int(flywheel) << 6 | int(held) << 7 | int(self.stim.refused) << 1 | int(safe) << 2
+        regs.append((C.STATUS, status, 0xF6))
         regs.append((C.CFG_CRC, final.crc(), 0xFFFFFFFF))
         host = self.stim.setup_commits + sum(1 for c in self.commits if c.host)
         regs.append((C.COMMIT_COUNT, host | len(self.mask_commits) << 16, 0xFFFFFFFF))
+        regs += self.watchdog.registers()
         return regs

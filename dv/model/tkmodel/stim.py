@@ -44,6 +44,9 @@ class Stim:
         self.extra_exp = []
         self.exact = True
         self.setup_flush = None
+        self.heartbeats = []
+        self.stucks = []
+        self.snaps = []
 
     # Setup phase
     def wr(self, addr, data):
@@ -197,6 +200,18 @@ class Stim:
 
     def upset_off(self, cycle):
         self._at(cycle, "upset off")
+
+    # Watchdog stimulus
+    def heartbeat(self, cycle, unit, level):
+        self.heartbeats.append((cycle, unit, level))
+        self._at(cycle, "hb %d %s" % (unit, level))
+
+    def stuck(self, cycle, unit):
+        self.stucks.append((cycle, unit))
+        self._at(cycle, "stuck %d" % unit)
+
+    def snap(self, cycle):
+        self.snaps.append(cycle)
 
     def end(self, cycle):
         self.end_cycle = cycle
