@@ -1,0 +1,258 @@
+# Local resets, stuck units, safe mode and long legal waits
+
+from tkmodel import casekit
+from tkmodel import config as C
+from tkmodel import watchdog as W
+from tkmodel.model import Model
+
+TIMEOUT = 512
+SAFE_TIMEOUT = 64
+IRQ_EN = 0x100
+
+
+def _timeouts(value, units=range(C.N_UNITS)):
+    return [(C.WD_TIMEOUT + 4 * u, value) for u in units if C.WD_TIMEOUT + 4 * u in C.WORD_MASK]
+
+
+def _timeout_of(stim, unit):
+    return W.Watchdog._timeout(stim.active, unit)
+
+
+def _physics(gen, start, stop, spacing, charged_every=3):
+    """Gammas and charged particles from start to stop; returns the frames used."""
+    frames = []
+    cycle = start
+    i = 0
+    while cycle < stop:
+        tower = int(gen.rng.integers(0, C.N_TOWERS))
+        if charged_every and i % charged_every == charged_every - 1:
+            frames.append(gen.charged(tower, cycle))
+        else:
+            frames.append(gen.gamma(tower, cycle))
+        cycle += spacing + int(gen.rng.integers(0, 40))
+        i += 1
+    return frames
+
+
+def _expect(stim):
+    def post(model):
+        stim.extra_exp += model.watchdog.lines(model)
+
+    stim.post = post
+
+
+def _force_reset(stim, unit, low_at):
+    """Beat every cycle up to low_at - 1, then stop; returns the reset start."""
+    stim.heartbeat(low_at - 16, unit, "high")
+    stim.heartbeat(low_at, unit, "low")
+    return low_at + _timeout_of(stim, unit)
+
+
+def local_reset(unit):
+    def build(stim):
+        origin = casekit.setup(stim, words=[(C.CTRL, IRQ_EN)] + _timeouts(TIMEOUT))
+        gen = casekit.generator(stim)
+        latency = stim.active.view().latency
+        _physics(gen, origin + 128, origin + 3000, 300)
+
+        # Reset in mid-traffic, with one decision falling inside it
+        low_at = origin + 3400
+        start = _force_reset(stim, unit, low_at)
+        if start - 400 > origin + 3000:
+            _physics(gen, origin + 3000, start - 400, 300)
+        gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start + 40 - latency - 12, energy=250.0)
+
+        # Windows that open while a unit without inhibit is in reset or settling
+        if unit not in W.INHIBIT_UNITS:
+            gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start + 30, energy=250.0)
+            gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start + W.SPAN - 40, energy=250.0)
+
+        # Traffic after the settle, and snapshots across the reset
+        after = start + W.SPAN + W.FRONT_TAIL + 64
+        frames = _physics(gen, after, after + 3000, 300)
+        stim.snap(start - 200)
+        stim.snap(start + W.SPAN + 40)
+        casekit.finish(stim, frames[-1] + 64)
+        stim.snap(stim.end_cycle - 64)
+        _expect(stim)
+
+    build.seed = 700 + unit
+    return build
+
+
+def stuck(unit):
+    """A stuck state deposited into the unit: one WATCHDOG reset, recovery and no second reset."""
+
+    def build(stim):
+        origin = casekit.setup(stim, words=[(C.CTRL, IRQ_EN)] + _timeouts(TIMEOUT))
+        gen = casekit.generator(stim)
+        timeout = _timeout_of(stim, unit)
+        _physics(gen, origin + 128, origin + 2500, 300)
+
+        # Release a forced beat and freeze the unit in the same cycle
+        at = origin + 3000
+        stim.heartbeat(at - 16, unit, "high")
+        stim.heartbeat(at, unit, "free")
+        stim.stuck(at, unit)
+        start = at + timeout
+
+        # Hold busy over the reset, whose start is known to two cycles
+        stim.set_busy(start - 32, 1)
+        stim.set_busy(start + W.STUCK_LATE + W.SPAN + 32, 0)
+
+        # Later events, and time for a second timeout that must not come
+        after = start + W.SPAN + W.FRONT_TAIL + 64
+        frames = _physics(gen, after, after + timeout + 2 * W.SPAN + 1500, 300)
+        stim.snap(start + W.SPAN + 80)
+        casekit.finish(stim, frames[-1] + 64)
+        stim.snap(stim.end_cycle - 64)
+        _expect(stim)
+
+    build.seed = 800 + unit
+    return build
+
+
+FORCE_ON_RO = 10
+FORCE_OFF_RO = 21
+AUTO_RO = 30
+
+
+def safe_mode(stim):
+    """Four spike encoder resets in one period load the built-in set, and a host commit leaves it."""
+    words = [(C.CTRL, IRQ_EN), (C.LATENCY, 160), (C.HM_WINDOW, 16), (C.HM_STUCK, 2048)]
+    words += _timeouts(SAFE_TIMEOUT, [W.SPIKE])
+    fields = [(C.TILE + 8 * (FORCE_ON_RO // 2), 12, 2, C.FORCE_ON), (C.TILE + 8 * (FORCE_OFF_RO // 2), 28, 2, C.FORCE_OFF)]
+    origin = casekit.setup(stim, words=words, fields=fields)
+    gen = casekit.generator(stim)
+
+    # Readouts stuck high so that the auto-mask is set under the overrides
+    gen.stuck(FORCE_ON_RO, origin + 64)
+    gen.stuck(AUTO_RO, origin + 64)
+    commits = casekit.mask_updates(stim)
+    avoid = casekit.cover_commits(stim, commits)
+    quiet = max([b for _, b in avoid] + [origin + 200])
+    _physics(gen, origin + 200, quiet, 350, charged_every=0)
+    _physics(gen, quiet, quiet + 1500, 350)
+
+    # Four resets of the spike encoder, events in flight around them
+    low_at = quiet + 1800
+    stim.end_cycle = low_at
+    model = Model(stim).run()
+    stim.end_cycle = None
+    for k, r in enumerate((FORCE_ON_RO, FORCE_OFF_RO, AUTO_RO)):
+        read = casekit.quiet_read_cycle(r, low_at - 1000 + 256 * k)
+        stim.timed_rd(read, C.HM_STATUS + 4 * r, casekit.hm_status(model, r, read), 3 << 27)
+    starts = []
+    for k in range(4):
+        start = _force_reset(stim, W.SPIKE, low_at)
+        starts.append(start)
+        gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start - 20, energy=250.0)
+        low_at = start + W.SPAN + 300
+    last = starts[-1]
+
+    # Cover the safe load, whose sequence timing is not specified
+    stim.set_busy(last - 64, 1)
+    stim.set_busy(last + 1600, 0)
+    check = last + 1700
+    stim.end_cycle = check + 4000
+    model = Model(stim).run()
+    stim.end_cycle = None
+    view = model.cfg_at(check)
+    stim.timed_rd(check, C.STATUS, 1 << 2, 1 << 2)
+    builtin = model.watchdog.safe_loads[0][1] if model.watchdog.safe_loads else C.Config()
+    stim.timed_rd(check + 32, C.CFG_CRC, builtin.crc())
+    for k, r in enumerate((FORCE_ON_RO, FORCE_OFF_RO, AUTO_RO)):
+        read = casekit.quiet_read_cycle(r, check + 300 + 256 * k)
+        stim.timed_rd(read, C.HM_STATUS + 4 * r, casekit.hm_status(model, r, read), 3 << 27)
+    assert view.latency == 192
+    stim.snap(check + 64)
+    frames = _physics(gen, check + 1200, check + 3500, 350)
+
+    # Leave safe mode with a host commit of the unchanged shadow set
+    leave = frames[-1] + 600
+    stim.set_busy(leave - 32, 1)
+    stim.timed_wr(leave, C.CTRL, IRQ_EN | 1)
+    stim.set_busy(leave + 1500, 0)
+    stim.timed_rd(leave + 1600, C.STATUS, 0, 1 << 2)
+    stim.timed_rd(leave + 1632, C.CFG_CRC, stim.active.crc())
+    frames = _physics(gen, leave + 1700, leave + 4000, 350)
+    stim.snap(leave + 1664)
+    casekit.finish(stim, frames[-1] + 64)
+    stim.snap(stim.end_cycle - 64)
+    _expect(stim)
+
+
+safe_mode.seed = 901
+
+
+def evt_out_cut(stim):
+    """A reset of the event output cuts a message held by TREADY after four words."""
+    origin = casekit.setup(stim, words=[(C.CTRL, IRQ_EN)] + _timeouts(TIMEOUT, [W.EVT_OUT]))
+    gen = casekit.generator(stim)
+    latency = stim.active.view().latency
+    _physics(gen, origin + 128, origin + 2500, 300)
+
+    # Hold the message, let three words go, and reset the output with the fourth on the port
+    frame = gen.gamma(3, origin + 3000, energy=250.0)
+    decision = frame + 12 + latency
+    stim.set_tready(decision - 100, "stall")
+    ready = decision + 40
+    stim.set_tready(ready, "ready")
+    stim.set_tready(ready + 3, "stall")
+    start = ready + 40
+    _force_reset(stim, W.EVT_OUT, start - _timeout_of(stim, W.EVT_OUT))
+    stim.set_tready(start + W.SPAN + 60, "ready")
+
+    # An event decided while the output settles is DEAD
+    gen.gamma(9, start + 60 - latency - 12, energy=250.0)
+    frames = _physics(gen, start + W.SPAN + 600, start + W.SPAN + 3600, 300)
+    stim.snap(start + W.SPAN + 200)
+    casekit.finish(stim, frames[-1] + 64)
+    _expect(stim)
+
+
+evt_out_cut.seed = 902
+
+
+def long_waits(stim):
+    """TREADY low, busy high and a silent link, each for ten watchdog timeouts, reset nothing."""
+    origin = casekit.setup(stim, words=[(C.CTRL, IRQ_EN)] + _timeouts(TIMEOUT))
+    gen = casekit.generator(stim)
+    span = 10 * TIMEOUT
+    _physics(gen, origin + 128, origin + 1500, 300)
+
+    # Three messages held in the queue by TREADY
+    cycle = origin + 2000
+    stim.set_tready(cycle, "stall")
+    for k in range(3):
+        gen.gamma(2 + 4 * k, cycle + 200 + 300 * k, energy=250.0)
+    stim.set_tready(cycle + span, "ready")
+
+    # Busy held with events decided DEAD
+    cycle += span + 1000
+    stim.set_busy(cycle, 1)
+    _physics(gen, cycle + 200, cycle + span - 400, 700)
+    stim.set_busy(cycle + span, 0)
+
+    # Link 7 silent while the other towers trigger
+    cycle += span + 1000
+    stim.link_off(cycle, 7, cycle + span)
+    for k in range(6):
+        gen.gamma([1, 4, 9, 12, 14, 0][k], cycle + 300 + 700 * k, energy=250.0)
+    cycle += span + 600
+    frames = [gen.gamma(7, cycle + 300 * k, energy=250.0) for k in range(4)]
+    stim.snap(cycle - 300)
+    casekit.finish(stim, frames[-1] + 64)
+    _expect(stim)
+
+
+long_waits.seed = 903
+
+
+CASES = {}
+for _unit, _name in enumerate(W.UNIT_NAMES):
+    CASES["local_reset_" + _name] = local_reset(_unit)
+    CASES["stuck_" + _name] = stuck(_unit)
+CASES["safe_mode"] = safe_mode
+CASES["evt_out_cut"] = evt_out_cut
+CASES["long_waits"] = long_waits
