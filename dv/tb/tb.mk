@@ -33,13 +33,7 @@ TB_CASES := latency_96_w1 latency_96_w32 latency_192_w1 latency_192_w32 latency_
 	crc_error_mid_event seq_error lock_loss_relock acceptance_97 random_0 random_1 random_2 \
 	random_3 random_4 random_5 random_6 random_7 neural storm smoke pps
 
-# Watched units and the case that carries traffic through their local reset
-TB_UNITS := cond link health coinc spike l1 l2 trigger cfg evt_out
-TB_LOCAL_CASE := random_0
-TB_LOCAL_AT := 6000
-
-TESTS += $(addprefix tb_,$(TB_CASES)) tb_global_reset \
-	$(addprefix tb_local_reset_,$(TB_UNITS)) tb_upset
+TESTS += $(addprefix tb_,$(TB_CASES)) tb_global_reset tb_upset
 
 TB_VLT_DIR := $(BUILD)/tb/vlt
 TB_VLT := $(TB_VLT_DIR)/Vtb
@@ -78,13 +72,6 @@ $(addprefix test-tb_,$(TB_CASES)): test-tb_%: $(BUILD)/model/%.stim
 test-tb_global_reset: $(BUILD)/model/smoke.stim
 	@$(call tb_run,tb_global_reset,smoke,+global_reset_at=3000)
 
-$(addprefix test-tb_local_reset_,$(TB_UNITS)): test-tb_local_reset_%: $(BUILD)/model/$(TB_LOCAL_CASE).stim
-	@$(call tb_run,tb_local_reset_$*,$(TB_LOCAL_CASE),+local_unit=$(call tb_unit_index,$*) +local_at=$(TB_LOCAL_AT) +local_link=5)
-
-tb_unit_index = $(strip $(if $(filter $(1),cond),0,$(if $(filter $(1),link),1,$(if $(filter $(1),health),2,\
-	$(if $(filter $(1),coinc),3,$(if $(filter $(1),spike),4,$(if $(filter $(1),l1),5,$(if $(filter $(1),l2),6,\
-	$(if $(filter $(1),trigger),7,$(if $(filter $(1),cfg),8,9))))))))))
-
 # Upsets every 250 cycles into triplets and weight words during the neural case, whose
 # expectations are exact, and the full two million cycles under test-long
 test-tb_upset: $(BUILD)/model/neural.stim
@@ -119,4 +106,26 @@ test-tb_smoke_icarus: $(TB_IVL_DIR)/tb.vvp $(TB_IVL_DIR)/tb_vpi.vpi $(BUILD)/mod
 		+name=tb_smoke_icarus +stim=$(BUILD)/model/smoke.stim +exp=$(BUILD)/model/smoke.exp
 
 .PHONY: $(addprefix test-tb_,$(TB_CASES)) test-tb_smoke_icarus \
-	test-tb_global_reset $(addprefix test-tb_local_reset_,$(TB_UNITS)) test-tb_upset
+	test-tb_global_reset test-tb_upset
+
+# ---------------------------------------------------------------------------
+# Watchdog, local resets and safe mode
+
+TB_WD_UNITS := cond link health coinc spike l1 l2 trigger cfg evt_out count
+TB_WD_CASES := $(addprefix local_reset_,$(TB_WD_UNITS)) $(addprefix stuck_,$(TB_WD_UNITS)) \
+	safe_mode evt_out_cut long_waits
+
+# The stuck-state hooks of the units are compiled in where their files exist. A case
+# that needs a missing hook fails when it calls it.
+TB_STUCK_DEFS := $(if $(wildcard $(TB_DIR)/tb_stuck_front.svh),+define+TB_STUCK_FRONT) \
+	$(if $(wildcard $(TB_DIR)/tb_stuck_back.svh),+define+TB_STUCK_BACK) \
+	$(if $(wildcard $(TB_DIR)/tb_stuck_cfg.svh),+define+TB_STUCK_CFG)
+TB_VLT_FLAGS += $(strip $(TB_STUCK_DEFS))
+
+TESTS += $(addprefix tb_,$(TB_WD_CASES))
+PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_WD_CASES)))
+
+$(addprefix test-tb_,$(TB_WD_CASES)): test-tb_%: $(BUILD)/model/%.stim
+	@$(call tb_run,tb_$*,$*,)
+
+.PHONY: $(addprefix test-tb_,$(TB_WD_CASES))

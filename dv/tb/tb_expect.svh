@@ -145,6 +145,8 @@ task load_expect(input [8*512-1:0] path);
         items = $sscanf(line, "%s %d", word, a);
         if (items != 2) tb_fail($sformatf("expected file line %0d: bad %0s line", line_number, word));
         score_min = a;
+      end else if (wd_expect_word(word)) begin
+        wd_expect_line(line_number);
       end else begin
         tb_fail($sformatf("expected file line %0d: unknown line %0s", line_number, word));
       end

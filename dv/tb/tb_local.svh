@@ -1,71 +1,90 @@
 // Local reset checks of the testbench
 
+localparam LR_MAX = 64;
 localparam LR_IDLE = 0;
-localparam LR_FORCED = 1;
-localparam LR_DURING = 2;
-localparam LR_AFTER = 3;
-localparam LR_DONE = 4;
+localparam LR_DURING = 1;
+localparam LR_AFTER = 2;
+
+// Expected resets from the model, in order of start
+integer lr_exp_unit[0:LR_MAX-1];
+integer lr_exp_start[0:LR_MAX-1];
+integer lr_exp_late[0:LR_MAX-1];
+reg lr_exp_seen[0:LR_MAX-1];
+integer lr_exp_count;
+
+// Reset in progress and its two accesses
+integer lr_unit;
+integer lr_start;
+integer lr_state;
+reg [15:0] lr_addr;
+reg [31:0] lr_data;
+reg lr_write;
+reg lr_has_reg;
+reg [N_UNITS-1:0] lr_prev;
+reg [N_UNITS-1:0] lr_forced;
+integer lr_done;
 
 task local_setup;
   begin
+    lr_exp_count = 0;
     lr_unit = -1;
-    lr_link = 0;
-    lr_at = -1;
     lr_state = LR_IDLE;
-    if ($value$plusargs("local_unit=%d", lr_unit)) begin
-      if (!$value$plusargs("local_at=%d", lr_at)) lr_at = -1;
-      if (!$value$plusargs("local_link=%d", lr_link)) lr_link = 0;
-      force_invariant = 1'b1;
-      allow_cut = (lr_unit == `TK_UNIT_EVT_OUT);
-      lr_has_reg = 1'b0;
-      lr_write = 1'b0;
-      lr_data = 32'h0;
-      lr_addr = `TK_REG_ID;
-      case (lr_unit)
-        `TK_UNIT_LINK: begin
-          lr_addr = `TK_REG_LINK_BASE;
-          lr_has_reg = 1'b1;
-        end
-        `TK_UNIT_HEALTH: begin
-          lr_addr = `TK_REG_HM_STATUS_BASE;
-          lr_has_reg = 1'b1;
-        end
-        `TK_UNIT_L1, `TK_UNIT_L2: begin
-          lr_addr = `TK_REG_NN_WCMD;
-          lr_data = 32'h2;
-          lr_write = 1'b1;
-          lr_has_reg = 1'b1;
-        end
-        default: ;
-      endcase
-      $display("local reset of unit %0d from forced heartbeat loss at cycle %0d", lr_unit, lr_at);
-    end
+    lr_prev = {N_UNITS{1'b0}};
+    lr_forced = {N_UNITS{1'b0}};
+    lr_done = 0;
   end
 endtask
 
-task heartbeat_force(input integer unit, input integer link, input hold);
+// Take one expected reset from the expected file
+task local_expect(input integer unit, input integer start, input integer late);
   begin
-    if (hold) begin
-      case (unit)
-        0: force dut.heartbeat[0] = 1'b0;
-        2: force dut.heartbeat[2] = 1'b0;
-        3: force dut.heartbeat[3] = 1'b0;
-        4: force dut.heartbeat[4] = 1'b0;
-        5: force dut.heartbeat[5] = 1'b0;
-        6: force dut.heartbeat[6] = 1'b0;
-        7: force dut.heartbeat[7] = 1'b0;
-        8: force dut.heartbeat[8] = 1'b0;
-        9: force dut.heartbeat[9] = 1'b0;
-        default:
-        case (link)
-          0: force dut.link_heartbeat[0] = 1'b0;
-          5: force dut.link_heartbeat[5] = 1'b0;
-          default: force dut.link_heartbeat[N_TOWERS-1] = 1'b0;
-        endcase
-      endcase
-    end else begin
+    if (lr_exp_count >= LR_MAX) tb_fail("too many expected local resets");
+    lr_exp_unit[lr_exp_count] = unit;
+    lr_exp_start[lr_exp_count] = start;
+    lr_exp_late[lr_exp_count] = late;
+    lr_exp_seen[lr_exp_count] = 1'b0;
+    lr_exp_count = lr_exp_count + 1;
+  end
+endtask
+
+// Pick the register that each unit answers with PSLVERR while in reset
+task local_access_for(input integer unit);
+  begin
+    lr_has_reg = 1'b0;
+    lr_write = 1'b0;
+    lr_data = 32'h0;
+    lr_addr = `TK_REG_ID;
+    case (unit)
+      `TK_UNIT_LINK: begin
+        lr_addr = `TK_REG_LINK_BASE;
+        lr_has_reg = 1'b1;
+      end
+      `TK_UNIT_HEALTH: begin
+        lr_addr = `TK_REG_HM_STATUS_BASE;
+        lr_has_reg = 1'b1;
+      end
+      `TK_UNIT_L1, `TK_UNIT_L2: begin
+        lr_addr = `TK_REG_NN_WCMD;
+        lr_data = 32'h2;
+        lr_write = 1'b1;
+        lr_has_reg = 1'b1;
+      end
+      10: begin
+        lr_addr = `TK_REG_EVENT_NUMBER;
+        lr_has_reg = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+endtask
+
+// Drive the heartbeat of one unit high or low, or release it (level 2)
+task heartbeat_force(input integer unit, input integer level);
+  begin
+    if (level == 2) begin
       case (unit)
         0: release dut.heartbeat[0];
+        1: release dut.link_heartbeat;
         2: release dut.heartbeat[2];
         3: release dut.heartbeat[3];
         4: release dut.heartbeat[4];
@@ -74,13 +93,48 @@ task heartbeat_force(input integer unit, input integer link, input hold);
         7: release dut.heartbeat[7];
         8: release dut.heartbeat[8];
         9: release dut.heartbeat[9];
-        default:
-        case (link)
-          0: release dut.link_heartbeat[0];
-          5: release dut.link_heartbeat[5];
-          default: release dut.link_heartbeat[N_TOWERS-1];
-        endcase
+`ifdef TK_UNIT_COUNT
+        10: release dut.heartbeat[10];
+`endif
+        default: tb_fail($sformatf("no heartbeat of unit %0d in this design", unit));
       endcase
+      lr_forced[unit] = 1'b0;
+    end else if (level == 1) begin
+      case (unit)
+        0: force dut.heartbeat[0] = 1'b1;
+        1: force dut.link_heartbeat = {N_TOWERS{1'b1}};
+        2: force dut.heartbeat[2] = 1'b1;
+        3: force dut.heartbeat[3] = 1'b1;
+        4: force dut.heartbeat[4] = 1'b1;
+        5: force dut.heartbeat[5] = 1'b1;
+        6: force dut.heartbeat[6] = 1'b1;
+        7: force dut.heartbeat[7] = 1'b1;
+        8: force dut.heartbeat[8] = 1'b1;
+        9: force dut.heartbeat[9] = 1'b1;
+`ifdef TK_UNIT_COUNT
+        10: force dut.heartbeat[10] = 1'b1;
+`endif
+        default: tb_fail($sformatf("no heartbeat of unit %0d in this design", unit));
+      endcase
+      lr_forced[unit] = 1'b1;
+    end else begin
+      case (unit)
+        0: force dut.heartbeat[0] = 1'b0;
+        1: force dut.link_heartbeat = {N_TOWERS{1'b0}};
+        2: force dut.heartbeat[2] = 1'b0;
+        3: force dut.heartbeat[3] = 1'b0;
+        4: force dut.heartbeat[4] = 1'b0;
+        5: force dut.heartbeat[5] = 1'b0;
+        6: force dut.heartbeat[6] = 1'b0;
+        7: force dut.heartbeat[7] = 1'b0;
+        8: force dut.heartbeat[8] = 1'b0;
+        9: force dut.heartbeat[9] = 1'b0;
+`ifdef TK_UNIT_COUNT
+        10: force dut.heartbeat[10] = 1'b0;
+`endif
+        default: tb_fail($sformatf("no heartbeat of unit %0d in this design", unit));
+      endcase
+      lr_forced[unit] = 1'b1;
     end
   end
 endtask
@@ -96,107 +150,133 @@ task local_issue(input integer start);
   end
 endtask
 
-// Force the heartbeat low at the chosen cycle
-task local_drive(input integer now);
+// Match a reset that has just started against the model
+task local_started(input integer unit, input integer now);
+  integer i;
+  integer found;
+  begin
+    found = -1;
+    for (i = 0; i < lr_exp_count; i = i + 1) begin
+      if (found < 0 && !lr_exp_seen[i] && lr_exp_unit[i] == unit) found = i;
+    end
+    if (found < 0) begin
+      tb_fail($sformatf("unexpected local reset of unit %0d in cycle %0d", unit, now));
+    end else if (now < lr_exp_start[found] || now > lr_exp_start[found] + lr_exp_late[found]) begin
+      if (lr_exp_late[found] == 0) begin
+        tb_fail($sformatf("local reset of unit %0d started in cycle %0d, expected %0d", unit, now,
+                          lr_exp_start[found]));
+      end else begin
+        tb_fail($sformatf("local reset of unit %0d started in cycle %0d, expected %0d to %0d", unit,
+                          now, lr_exp_start[found], lr_exp_start[found] + lr_exp_late[found]));
+      end
+    end else begin
+      lr_exp_seen[found] = 1'b1;
+    end
+    $display("[%0d] unit %0d in local reset", now, unit);
+    if (lr_forced[unit]) heartbeat_force(unit, 2);
+    if (lr_state != LR_IDLE) begin
+      tb_fail($sformatf("local reset of unit %0d while the checks of unit %0d run", unit, lr_unit));
+    end
+    lr_unit = unit;
+    lr_start = now;
+    local_access_for(unit);
+    apb_hold_until = now + 17;
+
+    // Nothing answers during a reset of the configuration unit, so only the access after it runs
+    if (unit == `TK_UNIT_CFG) begin
+      local_issue(now + 16);
+      lr_state = LR_AFTER;
+    end else begin
+      local_issue(now + 1);
+      lr_state = LR_DURING;
+    end
+  end
+endtask
+
+// Prepare the weight address so that the row reads of the neural units are legal
+task local_prepare(input integer unit, input integer now);
   integer ticket;
   begin
-    if (lr_unit >= 0 && lr_state == LR_IDLE && timed_go && now >= lr_at && lr_at >= 0) begin
-      heartbeat_force(lr_unit, lr_link, 1'b1);
-      lr_state = LR_FORCED;
-      $display("[%0d] heartbeat of unit %0d forced low", now, lr_unit);
-      if (lr_unit == `TK_UNIT_L1 || lr_unit == `TK_UNIT_L2) begin
-        ticket = apb_push(1'b1, `TK_REG_NN_WADDR, lr_unit == `TK_UNIT_L2 ? 32'h400 : 32'h0, 32'h0,
-                          APB_W_OK, now);
-      end
+    if (unit == `TK_UNIT_L1 || unit == `TK_UNIT_L2) begin
+      ticket = apb_push(1'b1, `TK_REG_NN_WADDR, unit == `TK_UNIT_L2 ? 32'h400 : 32'h0, 32'h0,
+                        APB_W_OK, now);
     end
   end
 endtask
 
-// Follow the local reset and its accesses at the end of each cycle
+// Follow every local reset and its accesses at the end of each cycle
 task local_monitor(input integer now);
-  reg in_reset;
+  integer u;
+  reg [N_UNITS-1:0] level;
   begin
-    if (lr_unit >= 0 && lr_state != LR_IDLE && lr_state != LR_DONE) begin
-      in_reset = dut.unit_rst[lr_unit];
-      if (lr_state == LR_FORCED && in_reset === 1'b1) begin
-        lr_start = now;
-        heartbeat_force(lr_unit, lr_link, 1'b0);
-        apb_hold_until = now + 17;
-        $display("[%0d] unit %0d in local reset, heartbeat released", now, lr_unit);
-        if (lr_unit == `TK_UNIT_CFG) begin
-          local_issue(now + 16);
-          lr_state = LR_AFTER;
-        end else begin
-          local_issue(now + 1);
-          lr_state = LR_DURING;
-        end
-      end else if (lr_state == LR_DURING) begin
-        if (apb_pri_done) begin
-          if (apb_pri_err !== lr_has_reg) begin
-            tb_fail($sformatf("access to %h during the local reset of unit %0d: PSLVERR %0d, expected %0d",
-                              lr_addr, lr_unit, apb_pri_err, lr_has_reg));
-          end
-          $display("[%0d] access to %h during the reset ended with PSLVERR %0d", now, lr_addr,
-                   apb_pri_err);
-          local_issue(lr_start + 16);
-          lr_state = LR_AFTER;
-        end else if (now >= lr_start + 15) begin
-          tb_fail($sformatf("access to %h during the local reset of unit %0d did not end in the reset",
-                            lr_addr, lr_unit));
-        end
-      end else if (lr_state == LR_AFTER && apb_pri_done) begin
-        if (apb_pri_setup != lr_start + 16) begin
-          tb_fail($sformatf("access after the reset started in cycle %0d, not %0d", apb_pri_setup,
-                            lr_start + 16));
-        end
-        if (apb_pri_err !== 1'b0) begin
-          tb_fail($sformatf("access to %h in the first cycle after the local reset of unit %0d: PSLVERR",
-                            lr_addr, lr_unit));
-        end
-        if (!lr_write && lr_addr == `TK_REG_ID && apb_pri_rdata !== `TK_ID_VALUE) begin
-          tb_fail($sformatf("ID read after the local reset returned %h", apb_pri_rdata));
-        end
-        $display("[%0d] access to %h in the first cycle after the reset (cycle %0d) done", now,
-                 lr_addr, apb_pri_setup);
-        lr_state = LR_DONE;
+    level = dut.unit_rst;
+    if (^level === 1'bx) tb_fail($sformatf("unit reset unknown in cycle %0d", now));
+    for (u = 0; u < N_UNITS; u = u + 1) begin
+      if (level[u] && !lr_prev[u]) local_started(u, now);
+    end
+
+    if (lr_state != LR_IDLE) begin
+      if (now < lr_start + 16 && level[lr_unit] !== 1'b1) begin
+        tb_fail($sformatf("local reset of unit %0d shorter than 16 cycles", lr_unit));
       end
-      if (lr_state != LR_FORCED) begin
-        if (now >= lr_start && now < lr_start + 16 && in_reset !== 1'b1) begin
-          tb_fail($sformatf("local reset of unit %0d shorter than 16 cycles", lr_unit));
-        end
-        if (now == lr_start + 16 && in_reset !== 1'b0) begin
-          tb_fail($sformatf("local reset of unit %0d longer than 16 cycles", lr_unit));
-        end
-        if (lr_unit == `TK_UNIT_CFG && now >= lr_start && now < lr_start + 16 &&
-            s_apb_pready === 1'b1) begin
-          tb_fail("PREADY high during the local reset of the configuration unit");
-        end
+      if (now == lr_start + 16 && level[lr_unit] !== 1'b0) begin
+        tb_fail($sformatf("local reset of unit %0d longer than 16 cycles", lr_unit));
+      end
+      if (lr_unit == `TK_UNIT_CFG && now < lr_start + 16 && s_apb_pready === 1'b1) begin
+        tb_fail("PREADY high during the local reset of the configuration unit");
       end
     end
+
+    if (lr_state == LR_DURING) begin
+      if (apb_pri_done) begin
+        if (apb_pri_err !== lr_has_reg) begin
+          tb_fail($sformatf("access to %h during the local reset of unit %0d: PSLVERR %0d, expected %0d",
+                            lr_addr, lr_unit, apb_pri_err, lr_has_reg));
+        end
+        $display("[%0d] access to %h during the reset ended with PSLVERR %0d", now, lr_addr,
+                 apb_pri_err);
+        local_issue(lr_start + 16);
+        lr_state = LR_AFTER;
+      end else if (now >= lr_start + 15) begin
+        tb_fail($sformatf("access to %h during the local reset of unit %0d did not end in the reset",
+                          lr_addr, lr_unit));
+      end
+    end else if (lr_state == LR_AFTER && apb_pri_done) begin
+      if (apb_pri_setup != lr_start + 16) begin
+        tb_fail($sformatf("access after the reset started in cycle %0d, not %0d", apb_pri_setup,
+                          lr_start + 16));
+      end
+      if (apb_pri_err !== 1'b0) begin
+        tb_fail($sformatf("access to %h in the first cycle after the local reset of unit %0d: PSLVERR",
+                          lr_addr, lr_unit));
+      end
+      if (!lr_write && lr_addr == `TK_REG_ID && apb_pri_rdata !== `TK_ID_VALUE) begin
+        tb_fail($sformatf("ID read after the local reset returned %h", apb_pri_rdata));
+      end
+      $display("[%0d] access to %h in the first cycle after the reset (cycle %0d) done", now,
+               lr_addr, apb_pri_setup);
+      lr_state = LR_IDLE;
+      lr_done = lr_done + 1;
+    end
+    lr_prev = level;
   end
 endtask
 
-// Fault log entry and reset count after the case
+// Every expected reset must have happened, with both accesses done
 task local_final;
-  reg [31:0] status;
-  reg [31:0] head;
-  reg [31:0] resets;
+  integer i;
   begin
-    if (lr_unit >= 0) begin
-      if (lr_state != LR_DONE) begin
-        tb_fail($sformatf("local reset of unit %0d not completed (state %0d)", lr_unit, lr_state));
+    for (i = 0; i < lr_exp_count; i = i + 1) begin
+      if (!lr_exp_seen[i]) begin
+        tb_fail($sformatf("no local reset of unit %0d from cycle %0d", lr_exp_unit[i],
+                          lr_exp_start[i]));
       end
-      apb_read_ok(`TK_REG_FAULT_STATUS, status);
-      apb_read_ok(`TK_REG_FAULT_HEAD, head);
-      apb_read_ok(`TK_REG_WD_RESETS, resets);
-      $display("fault log: FAULT_STATUS %h, FAULT_HEAD %h, WD_RESETS %h", status, head, resets);
-      if (status[5:0] < 1 || !head[31] || head[3:0] != lr_unit[3:0] ||
-          head[11:8] != `TK_CAUSE_WATCHDOG) begin
-        tb_fail($sformatf("fault log head %h, expected unit %0d cause WATCHDOG", head, lr_unit));
-      end
-      if (resets[15:0] != 16'd1) begin
-        tb_fail($sformatf("WD_RESETS %0d, expected 1", resets[15:0]));
-      end
+    end
+    if (lr_state != LR_IDLE) begin
+      tb_fail($sformatf("checks of the local reset of unit %0d not completed", lr_unit));
+    end
+    if (lr_exp_count > 0) begin
+      $display("[%0d] %0d local resets as expected, each with its accesses", cyc, lr_done);
     end
   end
 endtask

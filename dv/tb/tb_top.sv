@@ -142,19 +142,9 @@ module tb;
   integer snap_write_start[0:1];
   integer snap_write_end[0:1];
 
-  // Global and local reset checks
+  // Global reset checks
   integer global_reset_at;
   integer pass_number;
-  integer lr_unit;
-  integer lr_link;
-  integer lr_at;
-  integer lr_state;
-  integer lr_start;
-  integer lr_post;
-  reg [15:0] lr_addr;
-  reg [31:0] lr_data;
-  reg lr_write;
-  reg lr_has_reg;
 
   // Readout levels, driven once per cycle. Verilator keeps one pending value per
   // nonblocking bit assignment, so two readouts set in one cycle would lose one.
@@ -183,6 +173,7 @@ module tb;
 `include "tb_expect.svh"
 `include "tb_axis.svh"
 `include "tb_local.svh"
+`include "tb_wd.svh"
 
   // Clock
   initial begin
@@ -324,6 +315,8 @@ module tb;
           upset_next = now;
           $display("[%0d] upsets of kind %0s every %0d cycles", now, extra, a);
         end
+      end else if (kind == "hb" || kind == "stuck") begin
+        wd_apply_timed(now);
       end else begin
         tb_fail($sformatf("stimulus line %0d: unknown timed command %0s", stim_line_number, kind));
       end
@@ -390,6 +383,7 @@ module tb;
       sink_sample(cyc, 1'b0);
       monitor_mask(cyc);
       local_monitor(cyc);
+      wd_monitor(cyc);
       if (s_apb_pready === 1'bx && s_apb_psel) begin
         tb_fail($sformatf("PREADY unknown in cycle %0d", cyc));
       end
@@ -457,7 +451,7 @@ module tb;
         upset_next = upset_next + upset_every;
       end
       readout_i <= ro_level;
-      local_drive(cyc);
+      wd_drive(cyc);
       apb_step(cyc);
       link_drive(cyc);
       if (end_reached || tready_policy == 0) m_axis_tready <= 1'b1;
@@ -723,6 +717,7 @@ module tb;
       end
       mask_report;
       local_final;
+      wd_final;
     end
   endtask
 
@@ -848,6 +843,7 @@ module tb;
     if (!$value$plusargs("upset_kind=%d", plus_upset_kind)) plus_upset_kind = 3;
     if (!$value$plusargs("upset_seed=%d", plus_upset_seed)) plus_upset_seed = 1;
     local_setup;
+    wd_setup;
 
     // Quiet ports before the first reset
     rst_n = 1'b0;
