@@ -364,8 +364,8 @@ class Model:
                     s |= 1 << C.UNKNOWN_TOWER
                 if self.time.flywheel_in(n, last_cycle):
                     s |= 1 << C.FLYWHEEL
+                s |= self.watchdog.window_flags(n, last_cycle, s)
                 event.summary = s
-                self.watchdog.check_window(n, last_cycle)
                 self.events.append(event)
                 next_allowed = n + cfg.window + 1
                 last_decision = max(last_decision, event.decision)

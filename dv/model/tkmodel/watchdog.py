@@ -190,10 +190,16 @@ class Watchdog:
         return loads
 
     # Hooks of the block model
-    def check_window(self, t0, last_cycle):
-        """Refuse events whose window meets a front-end reset, where flags depend on internal timing."""
+    def window_flags(self, t0, last_cycle, summary):
+        """Summary bits that a local reset adds to a window, refusing windows whose flags depend on internal timing."""
+        flags = 0
         for reset in self.resets:
             low, high = reset.span
+            if reset.unit == COINC and not reset.late and t0 < low and low + 1 <= last_cycle:
+                if summary & (1 << C.TRACK_CLEAR | 1 << C.TRACK):
+                    raise WatchdogError("window at %d with a track is open at a coincidence reset" % t0)
+                flags |= 1 << C.UNKNOWN_TOWER | 1 << C.UNKNOWN_VETO
+                continue
             if reset.unit in (COND, LINK, COINC):
                 high += FRONT_TAIL
             elif reset.unit != TRIGGER:
@@ -203,6 +209,7 @@ class Watchdog:
                     "window at %d meets the local reset of unit %s at %d, move the event"
                     % (t0, UNIT_NAMES[reset.unit], reset.start)
                 )
+        return flags
 
     def neural_held(self, tick):
         """Held ticks of the neural path; a tick that a late reset may or may not hold is noted."""

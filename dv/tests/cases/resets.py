@@ -62,6 +62,11 @@ def local_reset(unit):
             _physics(gen, origin + 3000, start - 400, 300)
         gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start + 40 - latency - 12, energy=250.0)
 
+        # A calorimeter window open when the coincidence unit enters reset
+        if unit == W.COINC:
+            tower = (start - 16) % 8
+            stim.frame(start - 16, tower, 0, 0, 0, 200, 200)
+
         # Windows that open while a unit without inhibit is in reset or settling
         if unit not in W.INHIBIT_UNITS:
             gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start + 30, energy=250.0)
@@ -147,6 +152,9 @@ def safe_mode(stim):
         start = _force_reset(stim, W.SPIKE, low_at)
         starts.append(start)
         gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start - 20, energy=250.0)
+        if k == 2:
+            read = casekit.quiet_read_cycle(AUTO_RO, start + W.SPAN + 150)
+            stim.timed_rd(read, C.HM_STATUS + 4 * AUTO_RO, casekit.hm_status(model, AUTO_RO, read), 3 << 27)
         low_at = start + W.SPAN + 300
     last = starts[-1]
 
