@@ -150,7 +150,10 @@ task wd_apply_timed(input integer now);
   reg [8*64-1:0] level;
   begin
     level = 0;
-    items = $sscanf(timed_line, "%s %d %s %d %s", word, c, kind, a, level);
+
+    // Scan the level on its own, because Verilator returns -1 when the line ends first
+    items = $sscanf(timed_line, "%s %d %s %d", word, c, kind, a);
+    if (kind == "hb") items = $sscanf(timed_line, "%s %d %s %d %s", word, c, kind, a, level);
     if (kind == "hb" && items == 5) begin
       if (level == "high") heartbeat_force(a, 1);
       else if (level == "low") heartbeat_force(a, 0);
@@ -158,7 +161,7 @@ task wd_apply_timed(input integer now);
       else tb_fail($sformatf("stimulus line %0d: bad hb command", stim_line_number));
       if (level == "low") local_prepare(a, now);
       $display("[%0d] heartbeat of unit %0d %0s", now, a, level);
-    end else if (kind == "stuck" && items >= 4) begin
+    end else if (kind == "stuck" && items == 4) begin
       wd_stuck_unit = a;
       wd_stuck_due = 1'b1;
     end else begin
