@@ -257,6 +257,25 @@ def long_waits(stim):
 long_waits.seed = 903
 
 
+def fault_log_full(stim):
+    """Thirty-four resets with safe mode off fill the fault log and drop two faults."""
+    words = [(C.CTRL, IRQ_EN), (C.WD_CTRL, 0 | 0x100000 << 8)] + _timeouts(SAFE_TIMEOUT, [W.SPIKE])
+    origin = casekit.setup(stim, words=words)
+    gen = casekit.generator(stim)
+    _physics(gen, origin + 128, origin + 1500, 300)
+    low_at = origin + 1800
+    for k in range(W.FAULT_DEPTH + 2):
+        start = _force_reset(stim, W.SPIKE, low_at)
+        low_at = start + W.SPAN + 40
+    frames = _physics(gen, low_at + 200, low_at + 2000, 300)
+    stim.snap(low_at + 100)
+    casekit.finish(stim, frames[-1] + 64)
+    _expect(stim)
+
+
+fault_log_full.seed = 904
+
+
 CASES = {}
 for _unit, _name in enumerate(W.UNIT_NAMES):
     CASES["local_reset_" + _name] = local_reset(_unit)
@@ -264,3 +283,4 @@ for _unit, _name in enumerate(W.UNIT_NAMES):
 CASES["safe_mode"] = safe_mode
 CASES["evt_out_cut"] = evt_out_cut
 CASES["long_waits"] = long_waits
+CASES["fault_log_full"] = fault_log_full
