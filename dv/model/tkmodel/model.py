@@ -534,8 +534,7 @@ class Model:
                     event.klass = C.ACCEPTED
             classes[event.klass] += 1
             if event.klass == C.ACCEPTED:
-                deadtime.append((n, cfg.deadtime))
-                self.watchdog.check_deadtime(n, cfg.deadtime)
+                deadtime.append((n, self.watchdog.deadtime(n, cfg.deadtime)))
                 tag, _ = self.time.at(n)
                 event.tag = tag
                 words = [

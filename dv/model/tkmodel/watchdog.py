@@ -236,11 +236,12 @@ class Watchdog:
                     return True
         return False
 
-    def check_deadtime(self, accept, deadtime):
+    def deadtime(self, accept, deadtime):
+        """Accept deadtime, cut where a trigger reset clears it; the reset span is dead from there on."""
         for reset in self.resets:
             if reset.unit == TRIGGER and accept < reset.start <= accept + deadtime:
-                if accept + deadtime >= reset.start + SPAN:
-                    raise WatchdogError("accept deadtime from %d outlasts the trigger reset" % accept)
+                return reset.start - accept
+        return deadtime
 
     def after_decisions(self, model):
         for event in model.events:

@@ -50,7 +50,12 @@ def _force_reset(stim, unit, low_at):
 
 def local_reset(unit):
     def build(stim):
-        origin = casekit.setup(stim, words=[(C.CTRL, IRQ_EN)] + _timeouts(TIMEOUT))
+        words = [(C.CTRL, IRQ_EN)] + _timeouts(TIMEOUT)
+
+        # A long accept deadtime that the trigger reset must cut short
+        if unit == W.TRIGGER:
+            words.append((C.MODE_CFG + 4, 0x0007 | 400 << 16))
+        origin = casekit.setup(stim, words=words)
         gen = casekit.generator(stim)
         latency = stim.active.view().latency
         _physics(gen, origin + 128, origin + 3000, 300)
@@ -61,6 +66,11 @@ def local_reset(unit):
         if start - 400 > origin + 3000:
             _physics(gen, origin + 3000, start - 400, 300)
         gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start + 40 - latency - 12, energy=250.0)
+
+        # An accept whose deadtime runs into the trigger reset, and a decision after the settle that it would have made DEAD
+        if unit == W.TRIGGER:
+            gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start - 120 - latency - 12, energy=250.0)
+            gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start - 52, energy=250.0)
 
         # A calorimeter window open when the coincidence unit enters reset
         if unit == W.COINC:
