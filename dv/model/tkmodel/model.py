@@ -196,7 +196,8 @@ class Model:
                 mb = effective_mask_fn(cfg, self.masks, 2 * t + 1)
                 hits += merge_tile(pa, pb, cfg.ab_window, cfg.merge_or, ma, mb)
             self.tile_hits.append([n + 1 for n in hits])
-            self.unavail.append(tile_unavailable(epochs[-1][1], self.masks, t, self.horizon))
+            unavail = tile_unavailable(epochs[-1][1], self.masks, t, self.horizon)
+            self.unavail.append(merge(unavail + self.watchdog.unavailable_spans))
 
     # Condition stage of one epoch
     def _signals(self, cfg, start, stop):

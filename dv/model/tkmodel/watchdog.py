@@ -25,6 +25,10 @@ DECISION_UNITS = (TRIGGER, EVT_OUT)
 # Cycles after a front-end reset settles in which its unknown marks can still reach a window
 FRONT_TAIL = 128
 
+# A window opening this soon after a conditioner reset settles sees every veto
+# unknown, a few cycles clear of both ends of the stretched unavailable flags
+COND_EDGE = 4
+
 # A stuck hook lands within the cycle of its call, so the last beat is known to two cycles
 STUCK_LATE = 2
 
@@ -117,6 +121,7 @@ class Watchdog:
         self.unsure_ticks = set()
         self.inhibit_spans = [r.span for r in self.resets if r.unit in INHIBIT_UNITS]
         self.dead_spans = [r.span for r in self.resets if r.unit in DEAD_UNITS]
+        self.unavailable_spans = [r.span for r in self.resets if r.unit == COND]
 
     @staticmethod
     def _timeout(active, unit):
@@ -199,6 +204,8 @@ class Watchdog:
                 if summary & (1 << C.TRACK_CLEAR | 1 << C.TRACK):
                     raise WatchdogError("window at %d with a track is open at a coincidence reset" % t0)
                 flags |= 1 << C.UNKNOWN_TOWER | 1 << C.UNKNOWN_VETO
+                continue
+            if reset.unit == COND and not reset.late and high <= t0 < high + COND_EDGE:
                 continue
             if reset.unit in (COND, LINK, COINC):
                 high += FRONT_TAIL

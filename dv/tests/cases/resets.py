@@ -72,6 +72,11 @@ def local_reset(unit):
             gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start - 120 - latency - 12, energy=250.0)
             gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start - 52, energy=250.0)
 
+        # A gamma whose track rises just after the conditioner settles, vetoed for its unknown veto
+        if unit == W.COND:
+            tower = (start + W.SPAN - 10) % 8
+            stim.frame(start + W.SPAN - 10, tower, 0, 0x1C, 0x1C, 200, 200)
+
         # A calorimeter window open when the coincidence unit enters reset
         if unit == W.COINC:
             tower = (start - 16) % 8
