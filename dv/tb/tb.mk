@@ -120,3 +120,14 @@ test-tb_smoke_icarus: $(TB_IVL_DIR)/tb.vvp $(TB_IVL_DIR)/tb_vpi.vpi $(BUILD)/mod
 
 .PHONY: $(addprefix test-tb_,$(TB_CASES)) test-tb_smoke_icarus \
 	test-tb_global_reset $(addprefix test-tb_local_reset_,$(TB_UNITS)) test-tb_upset
+
+# Commit and mask update timing, calibration triggers and physics corner cases
+TB_COMMIT_CASES := storm_high
+
+TESTS += $(addprefix tb_,$(TB_COMMIT_CASES))
+PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_COMMIT_CASES)))
+
+$(addprefix test-tb_,$(TB_COMMIT_CASES)): test-tb_%: $(BUILD)/model/%.stim
+	@$(call tb_run,tb_$*,$*,)
+
+.PHONY: $(addprefix test-tb_,$(TB_COMMIT_CASES))
