@@ -69,15 +69,18 @@ module tb;
   `define TB_UPSET_SEED $tb_upset_seed
   `define TB_UPSET_FLIP $tb_upset_flip
   `define TB_WALL $tb_wall_seconds
+  `define TB_CFG_FORCE $tb_cfg_force
 `else
   import "DPI-C" function int tb_mem_clear();
   import "DPI-C" function void tb_upset_seed(input int seed, input int used_words);
   import "DPI-C" function int tb_upset_flip(input int kind);
   import "DPI-C" function real tb_wall_seconds();
+  import "DPI-C" function int tb_cfg_force(input int index, input int value);
   `define TB_MEM_CLEAR tb_mem_clear
   `define TB_UPSET_SEED tb_upset_seed
   `define TB_UPSET_FLIP tb_upset_flip
   `define TB_WALL tb_wall_seconds
+  `define TB_CFG_FORCE tb_cfg_force
 `endif
 
   // Run state
@@ -115,6 +118,15 @@ module tb;
   integer stim_line_number;
   reg [31:0] commit_time;
   reg commit_time_known;
+  integer commit_read_ticket[0:15];
+  integer commit_read_head;
+  integer commit_read_tail;
+  localparam SNAP_MAX = 256;
+  integer snap_ticket[0:SNAP_MAX-1];
+  reg [31:0] snap_elapsed_timed[0:SNAP_MAX-1];
+  reg [31:0] snap_dead_timed[0:SNAP_MAX-1];
+  integer snap_count;
+  integer snap_done;
   integer tready_policy;
   integer tready_permille;
   reg [63:0] tready_state;
@@ -134,6 +146,10 @@ module tb;
   integer plus_upset_every;
   integer plus_upset_kind;
   integer plus_upset_seed;
+  reg force_due;
+  integer force_hold;
+  integer force_word;
+  reg [31:0] force_value;
 
   // Snapshots
   reg [47:0] snap_elapsed[0:1];
@@ -305,6 +321,28 @@ module tb;
       end else if (kind == "rd") begin
         items = $sscanf(timed_line, "%s %d %s %h %h %h", word, c, kind, h[0], h[1], h[2]);
         ticket = apb_push(1'b0, h[0][15:0], h[1], h[2], APB_R_CHECK, now);
+      end else if (kind == "force_cfg") begin
+        items = $sscanf(timed_line, "%s %d %s %d %h", word, c, kind, a, h[0]);
+        if (items != 5 || a < 0) begin
+          tb_fail($sformatf("stimulus line %0d: bad force_cfg command", stim_line_number));
+        end
+        force_due = 1'b1;
+        force_word = a;
+        force_value = h[0];
+      end else if (kind == "snap") begin
+        if (snap_count >= SNAP_MAX) tb_fail("too many timed snapshots");
+        ticket = apb_push(1'b1, `TK_REG_CNT_SNAP, 32'h1, 32'h0, APB_W_OK, now);
+        snap_ticket[snap_count] = apb_push(1'b0, `TK_REG_ELAPSED_LO, 32'h0, 32'h0, APB_RAW, now);
+        ticket = apb_push(1'b0, `TK_REG_DEAD_LO, 32'h0, 32'h0, APB_RAW, now);
+        snap_count = snap_count + 1;
+      end else if (kind == "commit_time") begin
+        if (commit_read_tail - commit_read_head >= 16) begin
+          tb_fail($sformatf("stimulus line %0d: too many COMMIT_TIME reads pending",
+                            stim_line_number));
+        end
+        ticket = apb_push(1'b0, `TK_REG_COMMIT_TIME, 32'h0, 32'h0, APB_RAW, now);
+        commit_read_ticket[commit_read_tail%16] = ticket;
+        commit_read_tail = commit_read_tail + 1;
       end else if (kind == "upset") begin
         items = $sscanf(timed_line, "%s %d %s %s %d %d", word, c, kind, extra, a, b);
         if (extra == "off") begin
@@ -314,6 +352,7 @@ module tb;
           else if (extra == "ram") upset_kind = 1;
           else if (extra == "cfg") upset_kind = 2;
           else if (extra == "all") upset_kind = 3;
+          else if (extra == "ctl") upset_kind = 4;
           else tb_fail($sformatf("stimulus line %0d: bad upset kind", stim_line_number));
           if (items != 6 || a <= 0) begin
             tb_fail($sformatf("stimulus line %0d: bad upset command", stim_line_number));
@@ -366,6 +405,36 @@ module tb;
     end
   endtask
 
+  // Place the lines of a timed commit once its COMMIT_TIME read completes, and
+  // keep the values of timed snapshots
+  task monitor_commit_reads(input integer now);
+    integer slot;
+    begin
+      while (commit_read_head != commit_read_tail &&
+             apb_head > commit_read_ticket[commit_read_head%16]) begin
+        slot = commit_read_ticket[commit_read_head%16] % APB_Q;
+        if (apb_r_err[slot]) tb_fail("COMMIT_TIME read completed with PSLVERR");
+        commit_read_head = commit_read_head + 1;
+        resolve_relative(commit_read_head, apb_r_data[slot], now);
+      end
+      while (snap_done < snap_count && apb_head > snap_ticket[snap_done] + 1) begin
+        slot = snap_ticket[snap_done] % APB_Q;
+        if (apb_r_err[slot] || apb_r_err[(slot+1)%APB_Q]) begin
+          tb_fail("timed snapshot read with PSLVERR");
+        end
+        snap_elapsed_timed[snap_done] = apb_r_data[slot];
+        snap_dead_timed[snap_done] = apb_r_data[(slot+1)%APB_Q];
+        snap_done = snap_done + 1;
+      end
+      if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1 && sink_count == 0 &&
+          !invariant_only && msg_any < 0 && sink_msgs < msg_exp_count &&
+          msg_rel[sink_msgs] >= 0) begin
+        tb_fail($sformatf("message %0d starts in cycle %0d before COMMIT_TIME %0d was read",
+                          sink_msgs, now, msg_rel[sink_msgs]));
+      end
+    end
+  endtask
+
   // Track mask changes for the masking time
   task monitor_mask(input integer now);
     integer r;
@@ -385,7 +454,14 @@ module tb;
   // Drive one cycle and check the one before
   always @(posedge clk) begin
     total_edges = total_edges + 1;
+    if (force_hold > 0) begin
+      force_hold = force_hold - 1;
+`ifndef TB_SYSTF
+      if (force_hold == 0) $asserton;
+`endif
+    end
     if (running && !quiesce) begin
+      monitor_commit_reads(cyc);
       monitor_accept(cyc);
       sink_sample(cyc, 1'b0);
       monitor_mask(cyc);
@@ -471,8 +547,21 @@ module tb;
     end
   end
 
-  // Deposit upsets between clock edges
+  // Deposit upsets and forced words between clock edges
   always @(negedge clk) begin
+    if (force_due) begin
+      force_due = 1'b0;
+      // The bound checker of the forced word sees its value change with no load,
+      // so assertions stay off for the next three edges
+`ifndef TB_SYSTF
+      $assertoff;
+`endif
+      force_hold = 3;
+      if (`TB_CFG_FORCE(force_word, force_value) < 0) begin
+        tb_fail($sformatf("no active configuration word %0d to force", force_word));
+      end
+      $display("[%0d] active word %0d forced to %h", cyc, force_word, force_value);
+    end
     if (upset_due) begin
       upset_due = 1'b0;
       if (`TB_UPSET_FLIP(upset_kind) < 0) begin
@@ -615,7 +704,7 @@ module tb;
             tb_fail($sformatf("origin %0d already passed in cycle %0d", a, cyc));
           end
           origin_cycle = a;
-          if (commit_time_known) resolve_relative(commit_time);
+          if (commit_time_known) resolve_relative(0, commit_time, cyc);
           $display("[%0d] setup done, origin %0d", cyc, a);
           done = 1'b1;
         end else begin
@@ -635,6 +724,10 @@ module tb;
       end_reached = 1'b0;
       origin_cycle = 32'h7FFF_FFFF;
       commit_time_known = 1'b0;
+      commit_read_head = 0;
+      commit_read_tail = 0;
+      snap_count = 0;
+      snap_done = 0;
       tready_policy = 0;
       accepts_seen = 0;
       accepts_after_origin = 0;
@@ -646,6 +739,7 @@ module tb;
       sink_event_known = 1'b0;
       upset_on = 1'b0;
       upset_due = 1'b0;
+      force_due = 1'b0;
       stim_line_number = 0;
       link_reset;
       sink_reset;
@@ -672,6 +766,7 @@ module tb;
       dead_delta = snap_dead[1] - snap_dead[0];
       span = snap_elapsed[1] - snap_elapsed[0];
       if (!invariant_only) begin
+        check_resolved;
         if (dead_total_seen &&
             dead_between(dead_total_start, dead_total_end) != dead_total_count) begin
           tb_fail($sformatf("expected file: dead runs sum to %0d, dead_cycles says %0d",
@@ -689,6 +784,7 @@ module tb;
       end
       $display("[%0d] deadtime: %0d dead and %0d live cycles between the snapshots", cyc,
                dead_delta, live_delta);
+      if (!invariant_only) check_timed_snaps;
       // Counts are exact only where the whole case is predicted
       for (i = 0; i < (invariant_only ? 0 : reg_count); i = i + 1) begin
         apb_read_ok(reg_addr[i], value);
@@ -723,6 +819,29 @@ module tb;
       end
       mask_report;
       local_final;
+    end
+  endtask
+
+  // Dead cycles between timed snapshots, which place the dead runs to the cycle
+  task check_timed_snaps;
+    integer k;
+    reg [31:0] elapsed_prev;
+    reg [31:0] dead_prev;
+    begin
+      elapsed_prev = snap_elapsed[0][31:0];
+      dead_prev = snap_dead[0][31:0];
+      if (snap_done != snap_count) tb_fail("a timed snapshot did not complete");
+      for (k = 0; k < snap_done; k = k + 1) begin
+        if (snap_dead_timed[k] - dead_prev !==
+            dead_between(elapsed_prev, snap_elapsed_timed[k])) begin
+          tb_fail($sformatf("DEAD grew by %0d over cycles %0d to %0d, expected %0d",
+                            snap_dead_timed[k] - dead_prev, elapsed_prev, snap_elapsed_timed[k],
+                            dead_between(elapsed_prev, snap_elapsed_timed[k])));
+        end
+        elapsed_prev = snap_elapsed_timed[k];
+        dead_prev = snap_dead_timed[k];
+      end
+      if (snap_count > 0) $display("[%0d] %0d timed snapshots checked", cyc, snap_count);
     end
   endtask
 
@@ -822,6 +941,8 @@ module tb;
     apb_pri_valid = 1'b0;
     apb_pri_active = 1'b0;
     upset_done = 0;
+    force_hold = 0;
+    force_due = 1'b0;
     mtime_strobe = 1'b0;
     mask_prev = {N_RO{1'b0}};
     watchdog_limit = 5000000;

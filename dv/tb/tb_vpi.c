@@ -15,10 +15,16 @@ struct target {
   vpiHandle copy[3];
   vpiHandle mem;
   int kind;
+  int control;
   int width;
   int words;
   char name[NAME_LEN];
 };
+
+/* Units whose triplets the control kind hits: trigger, commit engine, watchdog
+   and fault manager, counters with the time tag */
+static const char *const control_scopes[] = {".u_trigger.", ".u_cfg.u_commit.", ".u_fault_mgr.",
+                                             ".u_counters.", NULL};
 
 static struct target *targets;
 static int target_count;
@@ -52,6 +58,16 @@ static vpiHandle child(const char *scope, const char *name) {
   return handle;
 }
 
+static int in_control_scope(const char *scope) {
+  int i;
+  for (i = 0; control_scopes[i]; i++) {
+    if (strstr(scope, control_scopes[i])) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
 static void add_target(const char *scope, const char *definition) {
   vpiHandle copy0 = child(scope, "copy0_reg");
   vpiHandle mem = NULL;
@@ -80,6 +96,7 @@ static void add_target(const char *scope, const char *definition) {
     }
     t->width = vpi_get(vpiSize, copy0);
     t->kind = strstr(scope, ".u_cfg") ? KIND_TMR_CFG : KIND_TMR;
+    t->control = in_control_scope(scope);
   } else {
     vpiHandle word = vpi_handle_by_index(mem, 0);
     if (!word) {
@@ -170,6 +187,7 @@ static void scan_design(void) {
   vpiHandle iter;
   vpiHandle top;
   int counts[4] = {0, 0, 0, 0};
+  int control = 0;
   int i;
 
   if (scanned) {
@@ -185,10 +203,12 @@ static void scan_design(void) {
   }
   for (i = 0; i < target_count; i++) {
     counts[targets[i].kind]++;
+    control += targets[i].control;
   }
   vpi_printf("upset scan: %d triplets outside configuration, %d in configuration, "
-             "%d weight macros, %d other macros\n",
-             counts[KIND_TMR], counts[KIND_TMR_CFG], counts[KIND_RAM], counts[KIND_RAM_OTHER]);
+             "%d weight macros, %d other macros, %d control triplets\n",
+             counts[KIND_TMR], counts[KIND_TMR_CFG], counts[KIND_RAM], counts[KIND_RAM_OTHER],
+             control);
 }
 
 static void put_word(vpiHandle h, int width, const s_vpi_vecval *vec) {
@@ -223,7 +243,8 @@ static int mem_clear(void) {
   return macros;
 }
 
-static int kind_matches(int want, int kind) {
+static int kind_matches(int want, const struct target *t) {
+  int kind = t->kind;
   switch (want) {
     case 0:
       return kind == KIND_TMR || kind == KIND_TMR_CFG;
@@ -231,12 +252,14 @@ static int kind_matches(int want, int kind) {
       return kind == KIND_RAM;
     case 2:
       return kind == KIND_TMR_CFG;
+    case 4:
+      return t->control;
     default:
       return kind == KIND_TMR || kind == KIND_TMR_CFG || kind == KIND_RAM;
   }
 }
 
-/* Flip one bit of one copy or one used word, kind 0 tmr, 1 ram, 2 cfg, 3 all */
+/* Flip one bit of one copy or one used word, kind 0 tmr, 1 ram, 2 cfg, 3 all, 4 control */
 static int upset_flip(int want) {
   int pool = 0;
   int pick;
@@ -251,7 +274,7 @@ static int upset_flip(int want) {
 
   scan_design();
   for (i = 0; i < target_count; i++) {
-    if (kind_matches(want, targets[i].kind)) {
+    if (kind_matches(want, &targets[i])) {
       pool++;
     }
   }
@@ -260,7 +283,7 @@ static int upset_flip(int want) {
   }
   pick = (int)(draw() % (unsigned)pool);
   for (i = 0; i < target_count; i++) {
-    if (kind_matches(want, targets[i].kind)) {
+    if (kind_matches(want, &targets[i])) {
       if (pick == 0) {
         t = &targets[i];
         break;
@@ -292,6 +315,30 @@ static int upset_flip(int want) {
   return t->mem ? 1 : 0;
 }
 
+/* Write one value into all three copies of active configuration word index */
+static int cfg_force(int index, unsigned value) {
+  char key[64];
+  s_vpi_vecval vec[8];
+  int i;
+  int c;
+
+  scan_design();
+  snprintf(key, sizeof key, ".u_cfg.u_active.g_word[%d].", index);
+  for (i = 0; i < target_count; i++) {
+    if (targets[i].mem || !strstr(targets[i].name, key)) {
+      continue;
+    }
+    memset(vec, 0, sizeof vec);
+    vec[0].aval = value;
+    for (c = 0; c < 3; c++) {
+      put_word(targets[i].copy[c], targets[i].width, vec);
+    }
+    vpi_printf("forced %s to %x in all three copies\n", targets[i].name, value);
+    return 0;
+  }
+  return -1;
+}
+
 static double wall_seconds(void) {
   struct timespec now;
   clock_gettime(CLOCK_MONOTONIC, &now);
@@ -312,6 +359,8 @@ void tb_upset_seed(int seed, int used_words) {
 }
 
 int tb_upset_flip(int kind) { return upset_flip(kind); }
+
+int tb_cfg_force(int index, int value) { return cfg_force(index, (unsigned)value); }
 
 double tb_wall_seconds(void) { return wall_seconds(); }
 
@@ -364,6 +413,17 @@ static PLI_INT32 systf_upset_flip(PLI_BYTE8 *data) {
   return 0;
 }
 
+static PLI_INT32 systf_cfg_force(PLI_BYTE8 *data) {
+  vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
+  vpiHandle args = vpi_iterate(vpiArgument, call);
+  int index = arg_int(args);
+  int value = arg_int(args);
+  (void)data;
+  vpi_free_object(args);
+  return_int(cfg_force(index, (unsigned)value));
+  return 0;
+}
+
 static PLI_INT32 systf_wall(PLI_BYTE8 *data) {
   vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
   s_vpi_value value;
@@ -394,6 +454,7 @@ static void register_all(void) {
   register_one("$tb_mem_clear", systf_mem_clear, vpiSysFunc, vpiIntFunc);
   register_one("$tb_upset_seed", systf_upset_seed, vpiSysTask, 0);
   register_one("$tb_upset_flip", systf_upset_flip, vpiSysFunc, vpiIntFunc);
+  register_one("$tb_cfg_force", systf_cfg_force, vpiSysFunc, vpiIntFunc);
   register_one("$tb_wall_seconds", systf_wall, vpiSysFunc, vpiRealFunc);
 }
 
