@@ -45,24 +45,50 @@ def core_thresholds(threshold):
     return [(C.CORE + 8 * c, 0, 16, threshold) for c in range(C.N_CORES)]
 
 
-def mask_updates(stim):
-    """Run the model on the stimulus so far and return its mask update commits."""
+def predict(stim, tail=4096):
+    """Run the model on the stimulus so far."""
     from .model import Model
 
     saved = stim.end_cycle
     if saved is None:
-        stim.end_cycle = max([c for c, _, _ in stim.timed] + [stim.origin]) + 4096
+        stim.end_cycle = max([c for c, _, _ in stim.timed] + [stim.origin]) + tail
     model = Model(stim).run()
     stim.end_cycle = saved
-    return model.mask_commits
+    return model
+
+
+def mask_updates(stim):
+    """Run the model on the stimulus so far and return its mask update commits."""
+    return predict(stim).mask_commits
+
+
+def tower_at(cycle, first=0):
+    """A tower whose frames start at a cycle, so that a particle there has t0 = cycle + 12."""
+    return first + cycle % 8
+
+
+def snap_edges(stim, commit):
+    """Snapshots that capture in the first inhibit cycle and a few cycles after the settle time."""
+    stim.snap(commit.inhibit - 1)
+    stim.snap(commit.settle_end + 8)
+
+
+def sequence_reads(stim, model, commit):
+    """Read COMMIT_BUSY after the request, at the last settle cycle and after it, and COMMIT_TIME."""
+    for setup in (commit.request + 2, commit.settle_end - 1, commit.settle_end + 2):
+        stim.timed_rd(setup, C.STATUS, int(model.commit_busy(setup + 1)), 1)
+    setup = commit.settle_end + 5
+    flushes = [c.flush for c in model.commits if c.flush <= setup]
+    stim.timed_rd(setup, C.COMMIT_TIME, max(flushes))
 
 
 def cover_commits(stim, commits, before=32, after=1500):
     """Hold busy over each mask update, so that its unspecified timing changes no count."""
     spans = []
     for commit in commits:
-        start = commit.request - before
-        stop = commit.request + after
+        sweep_end = commit.request - 1
+        start = sweep_end - before
+        stop = sweep_end + after
         if spans and start <= spans[-1][1]:
             spans[-1][1] = stop
         else:

@@ -49,25 +49,30 @@ def exp_lines(stim, model):
     if not stim.exact:
         lines.append("invariant_only")
     accepted = [ev for ev in sorted(model.events, key=lambda ev: ev.decision) if ev.klass == C.ACCEPTED]
+    base = stim.setup_flush if stim.relative_setup else None
     if stim.exact:
         for event in accepted:
-            if event.t0 >= origin:
+            if event.t0 < origin:
+                continue
+            if base is None:
                 lines.append("accept %d" % event.decision)
+            else:
+                lines.append("accept_rel_commit 0 %d" % (event.decision - base))
     if stim.exact and not getattr(stim, "msg_any", False):
         for event in accepted:
-            if event.t0 >= origin:
+            if event.t0 < origin:
+                continue
+            if base is None:
                 lines.append("msg " + " ".join("%08X" % w for w in event.message))
+            else:
+                words = list(event.message)
+                tag = ((words[2] << 32 | words[3]) - base) & ((1 << 48) - 1)
+                words[2], words[3] = tag >> 32, tag & 0xFFFFFFFF
+                lines.append("msg_rel_commit 0 " + " ".join("%08X" % w for w in words))
     else:
         lines.append("msg_any %d" % sum(1 for ev in accepted if ev.t0 >= origin))
     if stim.exact:
-        total = 0
-        for start, stop in model.dead_runs:
-            start = max(start, origin)
-            if stop <= start:
-                continue
-            lines.append("dead %d %d" % (start, stop))
-            total += min(stop, stim.end_cycle) - start if start < stim.end_cycle else 0
-        lines.append("dead_cycles %d %d %d" % (origin, stim.end_cycle, total))
+        lines += dead_lines(stim, model, base)
     skip = set(getattr(stim, "skip_regs", ()))
     for addr, value, mask in model.registers():
         if addr in skip:
@@ -75,6 +80,34 @@ def exp_lines(stim, model):
         lines.append("reg %04X %X %X" % (addr, value & 0xFFFFFFFF, mask))
     for text in stim.extra_exp:
         lines.append(text)
+    return lines
+
+
+def dead_lines(stim, model, base):
+    """Dead runs, placed relative to the commit they follow where the model cannot place it."""
+    origin = stim.origin
+    relative = [c for c in model.commits if c.relative]
+    if len(relative) != stim.commit_reads:
+        raise SystemExit("case %s: %d sequences need a commit_time read, %d placed" % (stim.name, len(relative), stim.commit_reads))
+    lines = []
+    total = 0
+    for start, stop in model.dead_runs:
+        start = max(start, origin)
+        if stop <= start:
+            continue
+        total += min(stop, stim.end_cycle) - start if start < stim.end_cycle else 0
+        if base is not None:
+            lines.append("dead_rel_commit 0 %d %d" % (start - base, stop - base))
+            continue
+        owner = [k for k, c in enumerate(relative) if start < c.settle_end + 1 and c.inhibit < stop]
+        if not owner:
+            lines.append("dead %d %d" % (start, stop))
+            continue
+        commit = relative[owner[0]]
+        if (start, stop) != (commit.inhibit, commit.settle_end + 1):
+            raise SystemExit("case %s: a dead run joins the sequence at %d, keep other dead cycles away" % (stim.name, commit.request))
+        lines.append("dead_rel_commit %d %d %d" % (owner[0] + 1, start - commit.flush, stop - commit.flush))
+    lines.append("dead_cycles %d %d %d" % (origin, stim.end_cycle, total))
     return lines
 
 

@@ -3,6 +3,7 @@
 from bisect import bisect_left
 
 from . import config as C
+from .config import Config
 from .crc import crc32_words
 from .frontend import (
     HealthMonitor,
@@ -22,14 +23,23 @@ SETTLE = 128
 MSG_SLOTS = 4
 MSG_HEADER = 0xE5 << 24 | 1 << 20 | 8 << 8
 
-# Commit sequence timing that the specification leaves open (see the guide)
-HOST_CHECK_CYCLES = 460
-MASK_REQUEST_CYCLES = 2
-DRAIN_START = 2
-COPY_CYCLES = 2
+# Commit sequence steps in cycles
+HOST_CHECK = 453
+INHIBIT = 2
+HOST_COPY = 454
+SAFE_COPY = 454
+MASK_COPY = 1
 
-# Output timing variants used to prove that a case does not depend on it
-OUTPUT_VARIANTS = [(1, 0), (4, 2)]
+# A register write with one wait state acts in the cycle after its setup phase
+APB_ACCESS = 1
+
+# First word two cycles after the accept or the previous TLAST handshake
+FIRST_WORD = 2
+MESSAGE_GAP = 1
+
+# Under random TREADY the model also assumes one word every 64 cycles, and
+# the case must not depend on which holds
+OUTPUT_VARIANTS = [False, True]
 RANDOM_WORD_BOUND = 64
 
 
@@ -55,17 +65,50 @@ class Event:
 
 
 class Commit:
-    def __init__(self, request, host, cfg=None):
+    """One run of the commit engine, from the cycle s it takes its request."""
+
+    def __init__(self, kind, request, start, cfg=None, mask=False):
+        self.kind = kind
         self.request = request
-        self.host = host
+        self.start = start
         self.cfg = cfg
-        self.inhibit = request + (HOST_CHECK_CYCLES if host else MASK_REQUEST_CYCLES)
-        self.flush = self.inhibit + DRAIN_START + COPY_CYCLES
-        self.mask = host is False
+        self.host = kind == "host"
+        self.safe = kind == "safe"
+        self.mask = mask or kind == "mask"
+        self.staged = None
+        self.relative = False
+        if self.host:
+            self.inhibit = start + HOST_CHECK + 1
+        else:
+            self.inhibit = start + 1
+        self.set_drain(None)
+
+    def set_drain(self, last_decision):
+        earliest = self.inhibit + INHIBIT
+        self.drain = earliest if last_decision is None else max(earliest, last_decision + 1)
+        if self.host:
+            self.flush = self.drain + HOST_COPY + 1
+        elif self.safe:
+            self.flush = self.drain + SAFE_COPY + 1
+        else:
+            self.flush = self.drain + MASK_COPY + 1
 
     @property
     def copy(self):
-        return self.flush - 1
+        return self.drain + 1
+
+    @property
+    def settle_end(self):
+        return self.flush + SETTLE
+
+
+def builtin_set(active):
+    """Reset values of every field except the ground overrides, which keep their active values."""
+    cfg = Config()
+    for t in range(C.N_TILES):
+        for lsb in (12, 28):
+            cfg.set_field(C.TILE + 8 * t, lsb, 2, active.field(C.TILE + 8 * t, lsb, 2))
+    return cfg
 
 
 class Model:
@@ -85,16 +128,21 @@ class Model:
         )
         self._conditioner_inputs()
         self.health = HealthMonitor(cfg0, self.runs, self.pulses, self.end + 1024, self.time)
-        self._commits()
         self._links()
-        flushes = None
-        for _ in range(3):
+
+        # Drains depend on the events in flight, which depend on the sequences
+        self.drains = {}
+        settled = False
+        for _ in range(6):
+            self._commits()
             self._conditioner()
             self._windows()
-            actual = [c.flush for c in self.commits]
-            if actual == flushes:
+            if all(self.drains.get(k) == c.hint for k, c in enumerate(self.commits)):
+                settled = True
                 break
-            flushes = actual
+        if not settled:
+            raise ModelError("commit sequences do not settle, change the case")
+        self.warnings += self.window_warnings
         self._neural()
         outcomes = []
         for variant in OUTPUT_VARIANTS:
@@ -115,39 +163,80 @@ class Model:
             self.runs.append(runs)
             self.pulses.append(glitch_pulses(runs, cfg.width[r], cfg.holdoff[r]))
 
-    # Host commits in the timed phase and mask updates from the monitor
+    # Commit engine: host, safe and mask requests in the order it serves them
     def _commits(self):
-        commits = []
-        for cycle, cfg in self.stim.timed_commits:
-            commits.append(Commit(cycle, True, cfg))
+        stim = self.stim
+        hosts = [(cycle + APB_ACCESS, cfg) for cycle, cfg in stim.timed_commits]
+        safes = sorted(stim.safe_requests)
+        changes = sorted((visit + 3, r, bit) for visit, r, bit in self.health.staged_changes)
+        staged = [0] * C.N_RO
+        applied = 0
+
+        def staged_at(cycle):
+            nonlocal applied
+            while applied < len(changes) and changes[applied][0] <= cycle:
+                _, r, bit = changes[applied]
+                staged[r] = bit
+                applied += 1
+            return staged
+
+        def mask_rise(after, active):
+            first = after + (255 - after) % 256
+            for sweep_end in range(first, self.end + 1024, 256):
+                if staged_at(sweep_end) != active:
+                    return sweep_end + 1
+            return None
+
         masks = MaskTimeline()
         active = [0] * C.N_RO
-        staged = [0] * C.N_RO
-        changes = sorted(self.health.staged_changes)
-        i = 0
-        busy_until = -1
-        mask_commits = []
-        for sweep_end in range(255, self.end + 1024, 256):
-            while i < len(changes) and changes[i][0] <= sweep_end:
-                _, r, bit = changes[i]
-                staged[r] = bit
-                i += 1
-            if sweep_end < busy_until:
-                continue
-            if staged != active:
-                commit = Commit(sweep_end, False)
-                mask_commits.append(commit)
-                snapshot = list(staged)
+        current = stim.active
+        commits = []
+        free = 0
+        host_next = 0
+        safe_next = 0
+        pending_mask = mask_rise(0, active)
+        while True:
+            requests = []
+            if safe_next < len(safes):
+                requests.append(safes[safe_next])
+            if host_next < len(hosts):
+                requests.append(hosts[host_next][0])
+            if pending_mask is not None:
+                requests.append(pending_mask)
+            if not requests:
+                break
+            start = max(free, min(requests) + 1)
+            join = pending_mask is not None and pending_mask < start
+            if safe_next < len(safes) and safes[safe_next] < start:
+                commit = Commit("safe", safes[safe_next], start, mask=join)
+                commit.builtin = builtin_set(current)
+                commit.relative = True
+                current = commit.builtin
+                safe_next += 1
+            elif host_next < len(hosts) and hosts[host_next][0] < start:
+                request, cfg = hosts[host_next]
+                commit = Commit("host", request, start, cfg, mask=join)
+                current = cfg
+                host_next += 1
+            else:
+                commit = Commit("mask", pending_mask, start)
+            commit.hint = self.drains.get(len(commits))
+            commit.set_drain(commit.hint)
+            commits.append(commit)
+            if commit.mask:
+                snapshot = list(staged_at(commit.copy))
                 commit.staged = snapshot
                 for r in range(C.N_RO):
                     if snapshot[r] != active[r]:
                         masks.set(r, commit.copy + 1, snapshot[r])
                 active = snapshot
-                busy_until = commit.flush + SETTLE + 1
+                pending_mask = mask_rise(commit.copy + 1, active)
+            free = commit.settle_end + 1
+
         self.masks = masks
-        self.mask_commits = mask_commits
-        self.commits = sorted(commits + mask_commits, key=lambda c: c.request)
-        self.inhibits = Lookup(merge([(c.inhibit, c.flush + SETTLE + 1) for c in self.commits]))
+        self.commits = commits
+        self.mask_commits = [c for c in commits if c.mask]
+        self.inhibits = Lookup(merge([(c.inhibit, c.settle_end + 1) for c in self.commits]))
 
     def _epochs(self):
         epochs = [(0, self.cfg0)]
@@ -155,8 +244,14 @@ class Model:
         for commit in self.commits:
             if commit.host and commit.cfg is not None:
                 cfg = commit.cfg.view()
+            elif commit.safe:
+                cfg = commit.builtin.view()
             epochs.append((commit.flush + 1, cfg))
         return epochs
+
+    def commit_busy(self, cycle):
+        """STATUS.COMMIT_BUSY during a cycle: from the cycle after a request to the end of its settle time."""
+        return any(c.request < cycle <= c.settle_end for c in self.commits)
 
     def cfg_at(self, cycle):
         current = self.cfg0
@@ -285,6 +380,7 @@ class Model:
         epochs = self._epochs()
         self.events = []
         self.epoch_signals = []
+        self.window_warnings = []
         next_allowed = 0
         for e, (start, cfg) in enumerate(epochs):
             stop = epochs[e + 1][0] if e + 1 < len(epochs) else self.horizon
@@ -317,7 +413,8 @@ class Model:
                 for x in sig["tiles"]:
                     rises.update(a for a, _ in x)
             if cfg.openers & 16:
-                rises.update(periodic)
+                # With CAL_PERIOD = 1 the pulse is a level that rises once, in the settle time
+                rises.update(periodic[:1] if cfg.cal_period == 1 else periodic)
             if cfg.openers & 32 and sig["pattern"]:
                 rises.update(a for a, _ in sig["pattern"])
             periodic_set = sorted(periodic)
@@ -362,14 +459,9 @@ class Model:
                     raise ModelError("window opened after the inhibit")
             if commit_next is not None:
                 in_flight = [ev.decision for ev in self.events if ev.epoch == e and ev.t0 < commit_next.inhibit]
-                drain = max([commit_next.inhibit + DRAIN_START] + [d + 1 for d in in_flight])
-                busy = [ev for ev in self.events if ev.epoch == e and ev.t0 + ev.window >= commit_next.inhibit]
-                if busy:
-                    drain = max(drain, max(ev.t0 + ev.window + 1 for ev in busy))
-                commit_next.flush = drain + COPY_CYCLES
-                if drain > commit_next.inhibit + DRAIN_START and not commit_next.host:
-                    self.warnings.append("mask update at %d waited for events in flight" % commit_next.request)
-        self.inhibits = Lookup(merge([(c.inhibit, c.flush + SETTLE + 1) for c in self.commits]))
+                self.drains[e] = max(in_flight) if in_flight else None
+                if in_flight and commit_next.mask and not commit_next.host:
+                    self.window_warnings.append("mask update at %d waited for events in flight" % commit_next.request)
 
     # Spike encoder and neuron layers
     def _neural(self):
@@ -463,9 +555,7 @@ class Model:
         return cycle - 1
 
     # Decisions, deadtime and counters
-    def _decide(self, variant):
-        first_word, gap = variant
-        pessimistic = variant != OUTPUT_VARIANTS[0]
+    def _decide(self, pessimistic):
         stim = self.stim
         busy = []
         level = 0
@@ -535,7 +625,7 @@ class Model:
                 words.append(crc32_words(words))
                 event.message = words
                 accepted += 1
-                ready = max(n + first_word, last_done + 1 + gap)
+                ready = max(n + FIRST_WORD, last_done + 1 + MESSAGE_GAP)
                 done = self._message_done(ready, pessimistic)
                 last_done = done
                 slots.append((n, done))
@@ -561,7 +651,7 @@ class Model:
             elif count < MSG_SLOTS and full_start is not None:
                 dead.append((full_start, cycle))
                 full_start = None
-        dead += [(c.inhibit, c.flush + SETTLE + 1) for c in self.commits]
+        dead += [(c.inhibit, c.settle_end + 1) for c in self.commits]
         self.dead_runs = merge(dead)
         return (
             [(ev.t0, ev.klass, ev.fired, ev.passed) for ev in self.events],
@@ -590,12 +680,17 @@ class Model:
         cfg = self.cfg_at(self.horizon)
         held = self.held(self.horizon - 1)
         flywheel = self.time.flywheel_at(self.horizon - 1)
-        status = cfg.mode << 4 | int(flywheel) << 6 | int(held) << 7 | int(self.stim.refused) << 1
-        regs.append((C.STATUS, status, 0xF6))
+        safe = False
         final = self.stim.active
         for commit in self.commits:
             if commit.host and commit.cfg is not None:
                 final = commit.cfg
+                safe = False
+            elif commit.safe:
+                final = commit.builtin
+                safe = True
+        status = cfg.mode << 4 | int(flywheel) << 6 | int(held) << 7 | int(self.stim.refused) << 1 | int(safe) << 2
+        regs.append((C.STATUS, status, 0xF6))
         regs.append((C.CFG_CRC, final.crc(), 0xFFFFFFFF))
         host = self.stim.setup_commits + sum(1 for c in self.commits if c.host)
         regs.append((C.COMMIT_COUNT, host | len(self.mask_commits) << 16, 0xFFFFFFFF))

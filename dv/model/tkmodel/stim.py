@@ -40,6 +40,9 @@ class Stim:
         self.tready = []
         self.nn_hold_changes = []
         self.timed_commits = []
+        self.safe_requests = []
+        self.commit_reads = 0
+        self.relative_setup = False
         self.notes = []
         self.extra_exp = []
         self.exact = True
@@ -197,6 +200,17 @@ class Stim:
 
     def upset_off(self, cycle):
         self._at(cycle, "upset off")
+
+    def force_cfg(self, cycle, addr, value):
+        self._at(cycle, "force_cfg %d %X" % ((addr - C.CFG_BASE) // 4, value & 0xFFFFFFFF))
+
+    def snap(self, cycle):
+        self._at(cycle, "snap")
+
+    def commit_time(self, cycle):
+        self._at(cycle, "commit_time")
+        self.commit_reads += 1
+        return self.commit_reads
 
     def end(self, cycle):
         self.end_cycle = cycle
