@@ -122,7 +122,8 @@ test-tb_smoke_icarus: $(TB_IVL_DIR)/tb.vvp $(TB_IVL_DIR)/tb_vpi.vpi $(BUILD)/mod
 	test-tb_global_reset $(addprefix test-tb_local_reset_,$(TB_UNITS)) test-tb_upset
 
 # Commit and mask update timing, calibration triggers and physics corner cases
-TB_COMMIT_CASES := storm_high
+TB_COMMIT_CASES := storm_high busy_upsets commit_drain mask_mid_physics commit_with_mask commit_before_mask \
+	safe_load calibration periodic_setup
 
 TESTS += $(addprefix tb_,$(TB_COMMIT_CASES))
 PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_COMMIT_CASES)))
@@ -130,4 +131,10 @@ PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_COMMIT_CASES)))
 $(addprefix test-tb_,$(TB_COMMIT_CASES)): test-tb_%: $(BUILD)/model/%.stim
 	@$(call tb_run,tb_$*,$*,)
 
-.PHONY: $(addprefix test-tb_,$(TB_COMMIT_CASES))
+# About 1.4 million cycles, some 18 minutes, so it runs under test-long only
+test-long: test-tb_acceptance_1k
+
+test-tb_acceptance_1k: $(BUILD)/model/acceptance_1k.stim
+	@$(call tb_run,tb_acceptance_1k,acceptance_1k,)
+
+.PHONY: $(addprefix test-tb_,$(TB_COMMIT_CASES)) test-tb_acceptance_1k

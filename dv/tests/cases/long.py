@@ -22,46 +22,76 @@ def upset_2m(stim):
 
 upset_2m.seed = 61
 
+
+def busy_upsets(stim):
+    """Busy raised early and held to the end, with upsets into the control triplets."""
+    origin = casekit.setup(stim)
+    gen = casekit.generator(stim)
+    last = casekit.mix(gen, origin + 128, 4, 300, charged_every=0)
+    stim.set_busy(last + 100, 1)
+    stim.upset(last + 150, "ctl", 300, 3131)
+    last = casekit.mix(gen, last + 400, 100, 400, charged_every=3, jitter=100)
+    casekit.finish(stim, last)
+
+    # Read the fault log empty, with no local reset and nothing dropped
+    fault_head = C.FAULT_STATUS + 4
+    stim.extra_exp += ["reg %04X 0 FFFF003F" % C.FAULT_STATUS]
+    stim.extra_exp += ["reg %04X 0 80000000" % fault_head]
+    stim.extra_exp += ["reg %04X 0 FFFF" % C.WD_RESETS]
+    stim.skip_regs = (C.TMR_MISMATCH,)
+
+
+busy_upsets.seed = 63
+
 STUCK = (10, 31, 64, 77, 100, 133, 150, 181)
 
 
-def _acceptance_events(stim, origin, seed):
+def _acceptance_events(stim, origin, seed, count=90):
     gen = casekit.generator(stim, seed)
     cycle = origin + 2000
-    for k in range(90):
+    for k in range(count):
         gen.gamma(int(gen.rng.integers(0, 16)), cycle)
         cycle += 1000 + int(gen.rng.integers(0, 200))
     return gen, cycle
 
 
-def acceptance_97(stim):
-    """Eight stuck readouts and 10 kHz dark pulses; score against the clean run's accepts."""
-    words = [(C.HM_WINDOW, 16), (C.HM_STUCK, 2048)]
-    clean = Stim("acceptance_97_clean", stim.seed)
-    origin = casekit.setup(clean, words=words)
-    _, last = _acceptance_events(clean, origin, stim.seed)
-    casekit.finish(clean, last)
-    reference = Model(clean).run()
-    accepted = [ev.decision for ev in reference.events if ev.klass == C.ACCEPTED and ev.t0 >= origin]
+def acceptance(count):
+    def build(stim):
+        words = [(C.HM_WINDOW, 16), (C.HM_STUCK, 2048)]
 
-    casekit.setup(stim, words=words)
-    gen, last = _acceptance_events(stim, origin, stim.seed)
-    for r in STUCK:
-        gen.stuck(r, origin + 64)
-    others = [r for r in range(C.N_RO) if r not in STUCK]
-    gen.dark_pulses(others, 10e3, origin + 64, last)
-    casekit.finish(stim, last)
+        # Clean run of the same gammas for the reference accepts
+        clean = Stim(stim.name + "_clean", stim.seed)
+        origin = casekit.setup(clean, words=words)
+        _, last = _acceptance_events(clean, origin, stim.seed, count)
+        casekit.finish(clean, last)
+        reference = Model(clean).run()
+        accepted = [ev.decision for ev in reference.events if ev.klass == C.ACCEPTED and ev.t0 >= origin]
+        print("%s: clean run accepts %d of %d gammas" % (stim.name, len(accepted), count))
 
-    def lines(model):
-        out = ["invariant_only"]
-        out += ["score_accept %d" % n for n in accepted]
-        out.append("score_min 970")
-        return out
+        # Same gammas with stuck readouts and dark pulses
+        casekit.setup(stim, words=words)
+        gen, last = _acceptance_events(stim, origin, stim.seed, count)
+        for r in STUCK:
+            gen.stuck(r, origin + 64)
+        others = [r for r in range(C.N_RO) if r not in STUCK]
+        gen.dark_pulses(others, 10e3, origin + 64, last)
+        casekit.finish(stim, last)
 
-    stim.exp_override = lines
+        def lines(model):
+            out = ["invariant_only"]
+            out += ["score_accept %d" % n for n in accepted]
+            out.append("score_min 970")
+            return out
+
+        stim.exp_override = lines
+
+    return build
 
 
+acceptance_97 = acceptance(90)
 acceptance_97.seed = 62
+acceptance_1k = acceptance(1250)
+acceptance_1k.seed = 64
 
 
 def random_case(index):
@@ -90,6 +120,11 @@ def random_case(index):
     return build
 
 
-CASES = {"upset_2M": upset_2m, "acceptance_97": acceptance_97}
+CASES = {
+    "upset_2M": upset_2m,
+    "busy_upsets": busy_upsets,
+    "acceptance_97": acceptance_97,
+    "acceptance_1k": acceptance_1k,
+}
 for _i in range(8):
     CASES["random_%d" % _i] = random_case(_i)

@@ -1,0 +1,208 @@
+# Commit, mask update and safe load sequences, periodic and pattern triggers
+
+from tkmodel import casekit
+from tkmodel import config as C
+
+HM_FAST = [(C.HM_WINDOW, 16), (C.HM_HOT_ON, 20), (C.HM_HOT_OFF, 10), (C.HM_STUCK, 2048)]
+
+
+def _only(model, kind):
+    commits = [c for c in model.commits if c.kind == kind]
+    if len(commits) != 1:
+        raise SystemExit("expected one %s sequence, the model has %d" % (kind, len(commits)))
+    return commits[0]
+
+
+def _gamma_at(gen, t0, first=0):
+    """A gamma whose window opens at t0 exactly."""
+    frame = t0 - 12
+    return gen.gamma(casekit.tower_at(frame, first), frame, energy=250.0)
+
+
+def commit_drain(stim):
+    """Host commit with one event in flight, one opening the cycle before the inhibit, and hits during the drain."""
+    origin = casekit.setup(stim)
+    gen = casekit.generator(stim)
+    last = casekit.mix(gen, origin + 128, 6, 400, charged_every=0)
+
+    # Burst mode and a shorter latency in the shadow set
+    write = last + 200
+    stim.timed_wr(write - 12, C.MODE, 3)
+    stim.timed_wr(write - 8, C.LATENCY, 150)
+    stim.timed_wr(write - 4, C.PRESCALE + 96, 1 << 16)
+    gen.gamma(2, write - 60, energy=250.0)
+    stim.timed_wr(write, C.CTRL, 1)
+    commit = _only(casekit.predict(stim), "host")
+
+    # One event opens in the last cycle before the inhibit and holds the drain
+    _gamma_at(gen, commit.inhibit - 1)
+    commit = _only(casekit.predict(stim), "host")
+    stim.note("host request %d, inhibit %d, drain end %d, flush %d" % (commit.request, commit.inhibit, commit.drain, commit.flush))
+
+    # Hits during the drain and in the last settle cycle open nothing, the next one opens
+    _gamma_at(gen, commit.inhibit + 40, 8)
+    _gamma_at(gen, commit.drain - 5, 8)
+    _gamma_at(gen, commit.settle_end)
+    _gamma_at(gen, commit.settle_end + 1, 8)
+    casekit.sequence_reads(stim, casekit.predict(stim), commit)
+    casekit.snap_edges(stim, commit)
+    last = casekit.mix(gen, commit.settle_end + 300, 12, 300, charged_every=3)
+    casekit.finish(stim, last)
+
+
+commit_drain.seed = 71
+
+
+def mask_mid_physics(stim):
+    """An auto-mask update during physics, with no busy cover, and a charged particle on the stuck tile."""
+    origin = casekit.setup(stim, words=HM_FAST)
+    gen = casekit.generator(stim)
+    stuck = 60
+    gen.stuck(stuck, origin + 500)
+    update = casekit.mask_updates(stim)[0]
+    stim.note("mask request %d, inhibit %d" % (update.request, update.inhibit))
+
+    # Physics across the update, one event in flight at the inhibit
+    tile = stuck // 2
+    tower = [t for t in range(C.N_TOWERS) if stim.active.view().veto_map[tile] >> t & 1][0]
+    cycle = origin + 300
+    while cycle < update.request + 3000:
+        if abs(cycle - update.inhibit) > 60:
+            gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), cycle)
+        cycle += 150
+    _gamma_at(gen, update.inhibit - 3)
+    gen.charged(tower, update.request - 900, tile_index=tile)
+    gen.charged(tower, update.request + 2200, tile_index=tile)
+    model = casekit.predict(stim)
+    update = [c for c in model.commits if c.mask][0]
+    stim.note("drain end %d, flush %d" % (update.drain, update.flush))
+    casekit.snap_edges(stim, update)
+    last = cycle + 400
+    casekit.finish(stim, last)
+
+
+mask_mid_physics.seed = 72
+
+
+def commit_and_mask(lead):
+    """A host commit whose request cycle is lead cycles before the cycle in which the mask request rises."""
+
+    def build(stim):
+        origin = casekit.setup(stim, words=HM_FAST)
+        gen = casekit.generator(stim)
+        gen.stuck(121, origin + 900)
+        update = casekit.mask_updates(stim)[0]
+        request = update.request - lead
+
+        # New latency, and the CTRL write acting in the chosen cycle
+        stim.timed_wr(request - 40, C.LATENCY, 170)
+        stim.timed_wr(request - 1, C.CTRL, 1)
+        casekit.mix(gen, origin + 300, 12, 260, charged_every=3)
+        _gamma_at(gen, request + 300)
+        model = casekit.predict(stim)
+        commit = _only(model, "host")
+        shared = lead == 0
+        if commit.mask != shared or len(model.commits) != (1 if shared else 2):
+            raise SystemExit("the mask update %s the host commit" % ("did not join" if shared else "joined"))
+        stim.note("host request %d, inhibit %d, drain end %d, flush %d" % (request, commit.inhibit, commit.drain, commit.flush))
+        # Timed reads of the later sequence only, so that no two accesses meet on the bus
+        if not shared:
+            stim.snap(commit.inhibit - 1)
+            commit = model.commits[1]
+            stim.note("mask sequence: inhibit %d, flush %d" % (commit.inhibit, commit.flush))
+        casekit.sequence_reads(stim, model, commit)
+        casekit.snap_edges(stim, commit)
+        last = casekit.mix(gen, commit.settle_end + 300, 12, 300, charged_every=3)
+        casekit.finish(stim, last)
+
+    build.seed = 73 + lead
+    return build
+
+
+def safe_load(stim):
+    """An active word forced in all three copies: CFG_CRC fault, safe mode and the built-in set."""
+    origin = casekit.setup(stim, words=[(C.LATENCY, 150), (C.MODE, 3)])
+    gen = casekit.generator(stim)
+    last = casekit.mix(gen, origin + 128, 8, 400, charged_every=3)
+
+    # Engine 15 is enabled in no mode, so its forced REQUIRE word changes no decision
+    force = last + 400
+    stim.force_cfg(force, C.ENG + 8 * 15, 0x1)
+
+    # The CRC sweep decides when the fault comes, so the model places the sequence
+    # at a nominal cycle and the dead run follows the COMMIT_TIME read
+    stim.safe_requests.append(force + 2000)
+    read = force + 8000
+    stim.commit_time(read)
+
+    # Log: CFG_CRC of unit CFG, then SAFE_MODE of unit 15
+    cycle = read + 100
+    stim.timed_rd(cycle, C.FAULT_STATUS, 2, 0xFFFF003F)
+    stim.timed_rd(cycle + 8, C.FAULT_STATUS + 4, 0x80000308, 0x80000F0F)
+    stim.timed_wr(cycle + 16, C.FAULT_STATUS + 16, 0)
+    stim.timed_rd(cycle + 24, C.FAULT_STATUS + 4, 0x8000050F, 0x80000F0F)
+    stim.timed_wr(cycle + 32, C.FAULT_STATUS + 16, 0)
+    stim.timed_rd(cycle + 40, C.FAULT_STATUS, 0, 0xFFFF003F)
+    stim.timed_rd(cycle + 48, C.WD_RESETS, 0, 0xFFFF)
+    last = casekit.mix(gen, cycle + 200, 12, 300, charged_every=3)
+    casekit.finish(stim, last)
+
+
+safe_load.seed = 74
+
+
+def calibration(stim):
+    """Periodic and pattern triggers over host commits that restart the periodic phase."""
+    origin = casekit.setup(stim)
+    gen = casekit.generator(stim)
+    last = casekit.mix(gen, origin + 128, 4, 400, charged_every=0)
+    plan = [
+        ("calibration, period 700", [(C.MODE, 1), (C.CAL_PERIOD, 700), (C.PATTERN_MASK, 1 << 2 | 1 << 9)], 6000),
+        ("period 1000", [(C.CAL_PERIOD, 1000)], 6000),
+        ("period 1, a level", [(C.CAL_PERIOD, 1)], 3000),
+        ("science, no period", [(C.MODE, 0), (C.CAL_PERIOD, 0)], 2000),
+    ]
+    write = last + 300
+    for label, words, length in plan:
+        for k, (addr, value) in enumerate(words):
+            stim.timed_wr(write - 4 * (len(words) - k), addr, value)
+        stim.timed_wr(write, C.CTRL, 1)
+        commit = casekit.predict(stim).commits[-1]
+        stim.note("%s: request %d, flush %d" % (label, commit.request, commit.flush))
+        casekit.snap_edges(stim, commit)
+        start = commit.settle_end + 200
+
+        # Pattern hits on towers 2 and 9, three cycles apart, then each alone
+        cycle = start
+        while cycle < start + length - 600:
+            frame = gen.gamma(2, cycle, energy=120.0)
+            gen.gamma(9, frame + 3, energy=120.0)
+            gen.gamma(2 if cycle % 2 else 9, frame + 450, energy=120.0)
+            cycle = frame + 1100
+        write = start + length
+    casekit.finish(stim, write)
+
+
+calibration.seed = 75
+
+
+def periodic_setup(stim):
+    """Periodic triggers from the setup commit, whose flush only the testbench can read."""
+    casekit.setup(stim, words=[(C.MODE, 1), (C.CAL_PERIOD, 6000)])
+    stim.relative_setup = True
+
+    # End well before the next pulse wherever the real flush falls
+    casekit.finish(stim, stim.setup_flush + 3 * 6000 + 1500)
+
+
+periodic_setup.seed = 76
+
+CASES = {
+    "commit_drain": commit_drain,
+    "mask_mid_physics": mask_mid_physics,
+    "commit_with_mask": commit_and_mask(0),
+    "commit_before_mask": commit_and_mask(1),
+    "safe_load": safe_load,
+    "calibration": calibration,
+    "periodic_setup": periodic_setup,
+}
