@@ -123,7 +123,7 @@ test-tb_smoke_icarus: $(TB_IVL_DIR)/tb.vvp $(TB_IVL_DIR)/tb_vpi.vpi $(BUILD)/mod
 
 # Commit and mask update timing, calibration triggers and physics corner cases
 TB_COMMIT_CASES := storm_high busy_upsets commit_drain mask_mid_physics commit_with_mask commit_before_mask \
-	safe_load calibration periodic_setup
+	safe_load calibration periodic_setup message_timing
 
 TESTS += $(addprefix tb_,$(TB_COMMIT_CASES))
 PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_COMMIT_CASES)))

@@ -197,6 +197,36 @@ def periodic_setup(stim):
 
 periodic_setup.seed = 76
 
+def message_timing(stim):
+    """Decisions a few cycles apart with no accept deadtime, so the queue fills and frees at cycles set by the message start."""
+    origin = casekit.setup(
+        stim,
+        words=[
+            (C.LATENCY, 96),
+            casekit.windows(window=1, acd=1, tracker=1, cal=1),
+            (C.MODE_CFG + 4, 0x0007),
+        ],
+    )
+    cycle = origin + 64 - origin % 8
+    bursts = [(12, 2), (10, 4), (8, 6), (8, 10), (6, 12), (10, 8)]
+    for count, spacing in bursts:
+        for k in range(count):
+            frame = cycle + k * spacing
+            tower = frame % 8 + (8 if (frame // 8) % 2 else 0)
+            stim.frame(frame, tower, 0, 0x07, 0x07, 20, 0)
+        cycle += count * spacing + 200
+
+    # Stall the stream over one burst and release it in a chosen cycle
+    stim.set_tready(cycle - 50, "stall")
+    for k in range(8):
+        frame = cycle + 6 * k
+        stim.frame(frame, frame % 8 + (8 if (frame // 8) % 2 else 0), 0, 0x07, 0x07, 20, 0)
+    stim.set_tready(cycle + 12 + 96 + 30, "ready")
+    casekit.finish(stim, cycle + 400)
+
+
+message_timing.seed = 77
+
 CASES = {
     "commit_drain": commit_drain,
     "mask_mid_physics": mask_mid_physics,
@@ -205,4 +235,5 @@ CASES = {
     "safe_load": safe_load,
     "calibration": calibration,
     "periodic_setup": periodic_setup,
+    "message_timing": message_timing,
 }
