@@ -108,7 +108,6 @@ test-tb_smoke_icarus: $(TB_IVL_DIR)/tb.vvp $(TB_IVL_DIR)/tb_vpi.vpi $(BUILD)/mod
 .PHONY: $(addprefix test-tb_,$(TB_CASES)) test-tb_smoke_icarus \
 	test-tb_global_reset test-tb_upset
 
-# ---------------------------------------------------------------------------
 # Watchdog, local resets and safe mode
 
 TB_WD_UNITS := cond link health coinc spike l1 l2 trigger cfg evt_out count
@@ -129,3 +128,21 @@ $(addprefix test-tb_,$(TB_WD_CASES)): test-tb_%: $(BUILD)/model/%.stim
 	@$(call tb_run,tb_$*,$*,)
 
 .PHONY: $(addprefix test-tb_,$(TB_WD_CASES))
+
+# Commit and mask update timing, calibration triggers and physics corner cases
+TB_COMMIT_CASES := storm_high busy_upsets commit_drain mask_mid_physics commit_with_mask commit_before_mask \
+	safe_load calibration periodic_setup message_timing
+
+TESTS += $(addprefix tb_,$(TB_COMMIT_CASES))
+PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_COMMIT_CASES)))
+
+$(addprefix test-tb_,$(TB_COMMIT_CASES)): test-tb_%: $(BUILD)/model/%.stim
+	@$(call tb_run,tb_$*,$*,)
+
+# About 1.4 million cycles, some 18 minutes, so it runs under test-long only
+test-long: test-tb_acceptance_1k
+
+test-tb_acceptance_1k: $(BUILD)/model/acceptance_1k.stim
+	@$(call tb_run,tb_acceptance_1k,acceptance_1k,)
+
+.PHONY: $(addprefix test-tb_,$(TB_COMMIT_CASES)) test-tb_acceptance_1k

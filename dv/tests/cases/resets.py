@@ -90,10 +90,10 @@ def local_reset(unit):
         # Traffic after the settle, and snapshots across the reset
         after = start + W.SPAN + W.FRONT_TAIL + 64
         frames = _physics(gen, after, after + 3000, 300)
-        stim.snap(start - 200)
-        stim.snap(start + W.SPAN + 40)
+        stim.wd_snap(start - 200)
+        stim.wd_snap(start + W.SPAN + 40)
         casekit.finish(stim, frames[-1] + 64)
-        stim.snap(stim.end_cycle - 64)
+        stim.wd_snap(stim.end_cycle - 64)
         _expect(stim)
 
     build.seed = 700 + unit
@@ -123,9 +123,9 @@ def stuck(unit):
         # Later events, and time for a second timeout that must not come
         after = start + W.SPAN + W.FRONT_TAIL + 64
         frames = _physics(gen, after, after + timeout + 2 * W.SPAN + 1500, 300)
-        stim.snap(start + W.SPAN + 80)
+        stim.wd_snap(start + W.SPAN + 80)
         casekit.finish(stim, frames[-1] + 64)
-        stim.snap(stim.end_cycle - 64)
+        stim.wd_snap(stim.end_cycle - 64)
         _expect(stim)
 
     build.seed = 800 + unit
@@ -188,7 +188,7 @@ def safe_mode(stim):
         read = casekit.quiet_read_cycle(r, check + 300 + 256 * k)
         stim.timed_rd(read, C.HM_STATUS + 4 * r, casekit.hm_status(model, r, read), 3 << 27)
     assert view.latency == 192
-    stim.snap(check + 64)
+    stim.wd_snap(check + 64)
     frames = _physics(gen, check + 1200, check + 3500, 350)
 
     # Leave safe mode with a host commit of the unchanged shadow set
@@ -199,9 +199,9 @@ def safe_mode(stim):
     stim.timed_rd(leave + 1600, C.STATUS, 0, 1 << 2)
     stim.timed_rd(leave + 1632, C.CFG_CRC, stim.active.crc())
     frames = _physics(gen, leave + 1700, leave + 4000, 350)
-    stim.snap(leave + 1664)
+    stim.wd_snap(leave + 1664)
     casekit.finish(stim, frames[-1] + 64)
-    stim.snap(stim.end_cycle - 64)
+    stim.wd_snap(stim.end_cycle - 64)
     _expect(stim)
 
 
@@ -229,7 +229,7 @@ def evt_out_cut(stim):
     # An event decided while the output settles is DEAD
     gen.gamma(9, start + 60 - latency - 12, energy=250.0)
     frames = _physics(gen, start + W.SPAN + 600, start + W.SPAN + 3600, 300)
-    stim.snap(start + W.SPAN + 200)
+    stim.wd_snap(start + W.SPAN + 200)
     casekit.finish(stim, frames[-1] + 64)
     _expect(stim)
 
@@ -264,7 +264,7 @@ def long_waits(stim):
         gen.gamma([1, 4, 9, 12, 14, 0][k], cycle + 300 + 700 * k, energy=250.0)
     cycle += span + 600
     frames = [gen.gamma(7, cycle + 300 * k, energy=250.0) for k in range(4)]
-    stim.snap(cycle - 300)
+    stim.wd_snap(cycle - 300)
     casekit.finish(stim, frames[-1] + 64)
     _expect(stim)
 
@@ -283,7 +283,7 @@ def fault_log_full(stim):
         start = _force_reset(stim, W.SPIKE, low_at)
         low_at = start + W.SPAN + 40
     frames = _physics(gen, low_at + 200, low_at + 2000, 300)
-    stim.snap(low_at + 100)
+    stim.wd_snap(low_at + 100)
     casekit.finish(stim, frames[-1] + 64)
     _expect(stim)
 
