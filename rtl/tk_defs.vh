@@ -23,7 +23,7 @@
 // Fixed structure
 `define TK_LAYERS 8
 `define TK_UNIT_W 4
-`define TK_N_UNITS 10
+`define TK_N_UNITS 11
 `define TK_TIMEBASE_W 16
 `define TK_T0_W 9
 
@@ -171,6 +171,7 @@
 `define TK_UNIT_TRIGGER 7
 `define TK_UNIT_CFG 8
 `define TK_UNIT_EVT_OUT 9
+`define TK_UNIT_COUNT 10
 `define TK_UNIT_NONE 15
 
 // Fault causes
@@ -180,6 +181,7 @@
 `define TK_CAUSE_CFG_CRC 4'd3
 `define TK_CAUSE_WEIGHT_ECC 4'd4
 `define TK_CAUSE_SAFE_MODE 4'd5
+`define TK_CAUSE_FLIGHT_ECC 4'd6
 
 // Fault and mask logs
 `define TK_FAULT_DEPTH 32

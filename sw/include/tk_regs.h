@@ -83,6 +83,7 @@
 #define TK_REG_MASKLOG_TIME_HI 0x060Cu
 #define TK_REG_MASKLOG_POP 0x0610u
 
+#define TK_N_UNITS 11
 #define TK_UNIT_COND 0
 #define TK_UNIT_LINK 1
 #define TK_UNIT_HEALTH 2
@@ -93,12 +94,14 @@
 #define TK_UNIT_TRIGGER 7
 #define TK_UNIT_CFG 8
 #define TK_UNIT_EVT_OUT 9
+#define TK_UNIT_COUNT 10
 #define TK_UNIT_NONE 15
 #define TK_CAUSE_WATCHDOG 1
 #define TK_CAUSE_CFG_ECC 2
 #define TK_CAUSE_CFG_CRC 3
 #define TK_CAUSE_WEIGHT_ECC 4
 #define TK_CAUSE_SAFE_MODE 5
+#define TK_CAUSE_FLIGHT_ECC 6
 
 /* Neural weights */
 #define TK_REG_NN_WADDR 0x0700u
