@@ -17,6 +17,7 @@ module tk_fault_mgr (
     input cfg_crc_fault_i,
     input l1_ecc_fault_i,
     input l2_ecc_fault_i,
+    input flight_ecc_fault_i,
     input safe_mode_i,
 
     input pop_i,
@@ -52,8 +53,9 @@ module tk_fault_mgr (
   localparam SRC_CFG_CRC = NU + 1;
   localparam SRC_L1_ECC = NU + 2;
   localparam SRC_L2_ECC = NU + 3;
-  localparam SRC_SAFE = NU + 4;
-  localparam N_SRC = NU + 5;
+  localparam SRC_FLIGHT_ECC = NU + 4;
+  localparam SRC_SAFE = NU + 5;
+  localparam N_SRC = NU + 6;
 
   // Safe-mode count holds fewer than WD_LIMIT resets plus one cycle of new ones
   localparam SAFE_CNT_W = LIMIT_W + 1;
@@ -153,45 +155,58 @@ module tk_fault_mgr (
     reg [1:0] pair2;
     reg [1:0] pair3;
     reg [1:0] pair4;
+    reg [1:0] pair5;
     reg [2:0] quad0;
     reg [2:0] quad1;
+    reg [2:0] quad2;
     begin
       pair0 = {1'b0, bits[0]} + {1'b0, bits[1]};
       pair1 = {1'b0, bits[2]} + {1'b0, bits[3]};
       pair2 = {1'b0, bits[4]} + {1'b0, bits[5]};
       pair3 = {1'b0, bits[6]} + {1'b0, bits[7]};
       pair4 = {1'b0, bits[8]} + {1'b0, bits[9]};
+      pair5 = {1'b0, bits[10]};
       quad0 = {1'b0, pair0} + {1'b0, pair1};
       quad1 = {1'b0, pair2} + {1'b0, pair3};
-      ones_of_units = ({1'b0, quad0} + {1'b0, quad1}) + {2'b00, pair4};
+      quad2 = {1'b0, pair4} + {1'b0, pair5};
+      ones_of_units = ({1'b0, quad0} + {1'b0, quad1}) + {1'b0, quad2};
     end
   endfunction
 
   // Return whether at least `need` bits of one word per watched unit are set. Each
   // half gives the thresholds it reaches, and `need`, known from a flop early in the
   // cycle, picks the pairs that add up, so the bits pass few gates.
-  function automatic enough_units(input [NU-1:0] bits, input [5:0] need);
-    reg [5:0] low_at;
-    reg [5:0] high_at;
-    reg [2:0] low_ones;
-    reg [2:0] high_ones;
+  localparam LOW_UNITS = NU / 2;
+  localparam HIGH_UNITS = NU - LOW_UNITS;
+
+  function automatic enough_units(input [NU-1:0] bits, input [6:0] need);
+    reg [LOW_UNITS:0] low_at;
+    reg [HIGH_UNITS:0] high_at;
+    reg [3:0] low_ones;
+    reg [3:0] high_ones;
     reg pick;
     integer i;
     integer k;
     begin
-      low_ones = {2'b00, bits[0]} + {2'b00, bits[1]} + {2'b00, bits[2]} + {2'b00, bits[3]} +
-          {2'b00, bits[4]};
-      high_ones = {2'b00, bits[5]} + {2'b00, bits[6]} + {2'b00, bits[7]} + {2'b00, bits[8]} +
-          {2'b00, bits[9]};
-      for (k = 0; k < 6; k = k + 1) begin
-        low_at[k]  = low_ones >= k[2:0];
-        high_at[k] = high_ones >= k[2:0];
+      low_ones  = 4'd0;
+      high_ones = 4'd0;
+      for (k = 0; k < LOW_UNITS; k = k + 1) begin
+        low_ones = low_ones + {3'b000, bits[k]};
+      end
+      for (k = LOW_UNITS; k < NU; k = k + 1) begin
+        high_ones = high_ones + {3'b000, bits[k]};
+      end
+      for (k = 0; k <= LOW_UNITS; k = k + 1) begin
+        low_at[k] = low_ones >= k[3:0];
+      end
+      for (k = 0; k <= HIGH_UNITS; k = k + 1) begin
+        high_at[k] = high_ones >= k[3:0];
       end
       enough_units = 1'b0;
-      for (i = 0; i < 6; i = i + 1) begin
-        pick = need <= i[5:0];
-        for (k = 1; k < 6; k = k + 1) begin
-          pick = pick | ((need == i[5:0] + k[5:0]) & high_at[k]);
+      for (i = 0; i <= LOW_UNITS; i = i + 1) begin
+        pick = need <= i[6:0];
+        for (k = 1; k <= HIGH_UNITS; k = k + 1) begin
+          pick = pick | ((need == i[6:0] + k[6:0]) & high_at[k]);
         end
         enough_units = enough_units | (low_at[i] & pick);
       end
@@ -201,6 +216,7 @@ module tk_fault_mgr (
   // Raise faults into their pending bits
   wire [N_SRC-1:0] raise = {
     safe_mode_i && !safe_seen,
+    flight_ecc_fault_i,
     l2_ecc_fault_i,
     l1_ecc_fault_i,
     cfg_crc_fault_i,
@@ -261,6 +277,10 @@ module tk_fault_mgr (
     if (grant_next[SRC_L2_ECC]) begin
       unit_next  = unit_next | `TK_UNIT_L2;
       cause_next = cause_next | `TK_CAUSE_WEIGHT_ECC;
+    end
+    if (grant_next[SRC_FLIGHT_ECC]) begin
+      unit_next  = unit_next | `TK_UNIT_TRIGGER;
+      cause_next = cause_next | `TK_CAUSE_FLIGHT_ECC;
     end
     if (grant_next[SRC_SAFE]) begin
       unit_next  = unit_next | `TK_UNIT_NONE;
@@ -323,9 +343,9 @@ module tk_fault_mgr (
 
   // Add each count to its low bits, then carry into the high bits. The high bits
   // plus one wait in registers, so a late carry only selects them, and they step a
-  // cycle after the carry. A cycle adds at most 16, so after a carry the low bits
-  // hold at most 15 and cannot carry again in the next cycle.
-  localparam LOW_W = 5;
+  // cycle after the carry. A cycle adds at most 18, so after a carry the low bits
+  // hold at most 17 and cannot carry again in the next cycle.
+  localparam LOW_W = 6;
   localparam HIGH_W = CNT_W - LOW_W;
   localparam UP_W = 2 * (HIGH_W + 1);
 
@@ -344,8 +364,8 @@ module tk_fault_mgr (
   wire [HIGH_W-1:0] resets_high_up_next = resets_carry_q ? resets_high_up_inc[HIGH_W-1:0] : resets_high_up;
 
   // Add the drops, saturating
-  wire [LOW_W:0] drop_low_early = {1'b0, drop_count[LOW_W-1:0]} + {3'b000, drop_early};
-  wire [LOW_W:0] drop_low_sum = drop_low_early + {2'b00, drop_late};
+  wire [LOW_W:0] drop_low_early = {1'b0, drop_count[LOW_W-1:0]} + {4'b0000, drop_early};
+  wire [LOW_W:0] drop_low_sum = drop_low_early + {3'b000, drop_late};
   wire drop_carry = drop_low_sum[LOW_W];
   wire drop_high_full = &drop_count[CNT_W-1:LOW_W];
   reg [CNT_W-1:0] drop_next;
@@ -361,7 +381,7 @@ module tk_fault_mgr (
   end
 
   // Add the resets, wrapping
-  wire [LOW_W-1:0] resets_low_sum = reset_count[LOW_W-1:0] + {1'b0, reset_inc};
+  wire [LOW_W-1:0] resets_low_sum = reset_count[LOW_W-1:0] + {2'b00, reset_inc};
   // The carry compares the timeouts with the room left in the low bits
   wire [LOW_W:0] resets_room = {1'b1, {LOW_W{1'b0}}} - {1'b0, reset_count[LOW_W-1:0]};
   wire resets_carry = enough_units(timeout, resets_room);

@@ -24,7 +24,7 @@ module tk_fault_mgr_chk (
     input log_push,
     input log_full,
     input log_pop,
-    input [14:0] grant
+    input [`TK_N_UNITS+5:0] grant
 );
 
   reg past_valid;

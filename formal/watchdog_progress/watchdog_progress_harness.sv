@@ -14,6 +14,7 @@ module watchdog_progress_harness (
     input cfg_crc_fault,
     input l1_ecc_fault,
     input l2_ecc_fault,
+    input flight_ecc_fault,
     input safe_mode,
     input pop
 );
@@ -92,6 +93,7 @@ module watchdog_progress_harness (
       .cfg_crc_fault_i (cfg_crc_fault),
       .l1_ecc_fault_i  (l1_ecc_fault),
       .l2_ecc_fault_i  (l2_ecc_fault),
+      .flight_ecc_fault_i(flight_ecc_fault),
       .safe_mode_i     (safe_mode),
       .pop_i           (pop),
       .unit_rst_o      (unit_rst),

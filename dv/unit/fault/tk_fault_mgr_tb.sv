@@ -4,8 +4,8 @@
 
 module tk_fault_mgr_tb;
 
-  localparam int NU = 10;
-  localparam int N_SRC = NU + 5;
+  localparam int NU = 11;
+  localparam int N_SRC = NU + 6;
   localparam int RESET_CYCLES = 16;
   localparam int SETTLE_CYCLES = 128;
   localparam int DEPTH = 32;
@@ -28,6 +28,7 @@ module tk_fault_mgr_tb;
   logic cfg_crc_fault = 1'b0;
   logic l1_ecc_fault = 1'b0;
   logic l2_ecc_fault = 1'b0;
+  logic flight_ecc_fault = 1'b0;
   logic safe_mode = 1'b0;
   logic pop = 1'b0;
   wire [NU-1:0] unit_rst;
@@ -56,6 +57,7 @@ module tk_fault_mgr_tb;
       .cfg_crc_fault_i (cfg_crc_fault),
       .l1_ecc_fault_i  (l1_ecc_fault),
       .l2_ecc_fault_i  (l2_ecc_fault),
+      .flight_ecc_fault_i(flight_ecc_fault),
       .safe_mode_i     (safe_mode),
       .pop_i           (pop),
       .unit_rst_o      (unit_rst),
@@ -108,6 +110,7 @@ module tk_fault_mgr_tb;
   int fault_permille;
   int entries_checked;
   int upsets_done;
+  longint all_faults_at = -1;
 
   function automatic int timeout_of(int u);
     return int'(cfg_timeout[16*u+:16]);
@@ -153,6 +156,9 @@ module tk_fault_mgr_tb;
     end else if (s == NU + 3) begin
       e.unit  = 6;
       e.cause = 4;
+    end else if (s == NU + 4) begin
+      e.unit  = 7;
+      e.cause = 6;
     end else begin
       e.unit  = 15;
       e.cause = 5;
@@ -208,7 +214,8 @@ module tk_fault_mgr_tb;
     raise[NU+1] = cfg_crc_fault;
     raise[NU+2] = l1_ecc_fault;
     raise[NU+3] = l2_ecc_fault;
-    raise[NU+4] = safe_mode && !m_safe_seen;
+    raise[NU+4] = flight_ecc_fault;
+    raise[NU+5] = safe_mode && !m_safe_seen;
     m_safe_seen = safe_mode;
 
     // Log one pending fault per cycle
@@ -288,6 +295,15 @@ module tk_fault_mgr_tb;
     cfg_crc_fault = ($urandom % 100000) < fault_permille / 20;
     l1_ecc_fault  = ($urandom % 1000) < fault_permille;
     l2_ecc_fault  = ($urandom % 1000) < fault_permille;
+    flight_ecc_fault = ($urandom % 1000) < fault_permille;
+    if (cycle == all_faults_at) begin
+      cfg_ecc_fault = 1'b1;
+      cfg_crc_fault = 1'b1;
+      l1_ecc_fault = 1'b1;
+      l2_ecc_fault = 1'b1;
+      flight_ecc_fault = 1'b1;
+      safe_mode = 1'b1;
+    end
   endtask
 
   task automatic step();
@@ -347,8 +363,10 @@ module tk_fault_mgr_tb;
         u_dut.g_watch[7].u_watch.u_state.copy1_reg[b] = ~u_dut.g_watch[7].u_watch.u_state.copy1_reg[b];
         8:
         u_dut.g_watch[8].u_watch.u_state.copy2_reg[b] = ~u_dut.g_watch[8].u_watch.u_state.copy2_reg[b];
-        default:
+        9:
         u_dut.g_watch[9].u_watch.u_state.copy0_reg[b] = ~u_dut.g_watch[9].u_watch.u_state.copy0_reg[b];
+        default:
+        u_dut.g_watch[10].u_watch.u_state.copy1_reg[b] = ~u_dut.g_watch[10].u_watch.u_state.copy1_reg[b];
       endcase
     end
     upsets_done++;
@@ -405,7 +423,7 @@ module tk_fault_mgr_tb;
         if (unit_rst[3]) rst_len++;
         if (unit_settle[3]) settle_len++;
         if (k == 400) silent[3] = 0;
-        if ((unit_settle & ~(10'b1 << 3)) != '0) fail("another unit was reset");
+        if ((unit_settle & ~(11'b1 << 3)) != '0) fail("another unit was reset");
       end
       $display("  last beat %0d, reset from %0d for %0d cycles, settle %0d cycles", stop_cycle,
                rst_start, rst_len, settle_len);
@@ -467,6 +485,65 @@ module tk_fault_mgr_tb;
       if (fault_level != 2) fail("expected CFG_ECC and SAFE_MODE entries");
       pop_permille = 1000;
       run(4);
+      pop_permille = 0;
+    end
+
+    $display("phase 4b: every source raised in one cycle is logged in the fixed order");
+    begin
+      int order_unit[N_SRC];
+      int order_cause[N_SRC];
+      int saved_period[NU];
+      longint silent_from;
+      // Units 0 to 10 time out, then CFG_ECC, CFG_CRC, layer 1 and 2 weights, FLIGHT_ECC, SAFE_MODE
+      for (int u = 0; u < NU; u++) begin
+        order_unit[u]  = u;
+        order_cause[u] = 1;
+      end
+      order_unit[NU] = 8;
+      order_cause[NU] = 2;
+      order_unit[NU+1] = 8;
+      order_cause[NU+1] = 3;
+      order_unit[NU+2] = 5;
+      order_cause[NU+2] = 4;
+      order_unit[NU+3] = 6;
+      order_cause[NU+3] = 4;
+      order_unit[NU+4] = 7;
+      order_cause[NU+4] = 6;
+      order_unit[NU+5] = 15;
+      order_cause[NU+5] = 5;
+      safe_mode = 1'b0;
+      for (int u = 0; u < NU; u++) begin
+        saved_period[u] = beat_period[u];
+        beat_period[u] = 1;
+        cfg_timeout[16*u+:16] = 16'd300;
+      end
+      run(400);
+      silent_from = cycle + 1;
+      for (int u = 0; u < NU; u++) silent[u] = 1;
+      all_faults_at = silent_from - 1 + 300;
+      run(320);
+      for (int u = 0; u < NU; u++) silent[u] = 0;
+      $display("  %0d entries after raising every source at cycle %0d", fault_level, all_faults_at);
+      if (int'(fault_level) != N_SRC) fail($sformatf("expected %0d entries", N_SRC));
+      // A pop drawn in one step acts at the end of the next cycle
+      pop_permille = 1000;
+      step();
+      for (int k = 0; k < N_SRC; k++) begin
+        if (int'(fault_unit) != order_unit[k] || int'(fault_cause) != order_cause[k])
+          fail($sformatf("entry %0d is unit %0d cause %0d, expected unit %0d cause %0d", k,
+                         fault_unit, fault_cause, order_unit[k], order_cause[k]));
+        step();
+      end
+      pop_permille = 0;
+      safe_mode = 1'b0;
+      all_faults_at = -1;
+      for (int u = 0; u < NU; u++) begin
+        beat_period[u] = saved_period[u];
+        cfg_timeout[16*u+:16] = 16'(200 + 10 * u);
+      end
+      run(400);
+      pop_permille = 1000;
+      run(40);
       pop_permille = 0;
     end
 
