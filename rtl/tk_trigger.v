@@ -47,6 +47,7 @@ module tk_trigger #(
     output [N_OUT-1:0] acc_neural_o,
     output cycle_dead_o,
     output in_flight_o,
+    output flight_ecc_fault_o,
     output heartbeat_o
 );
 
@@ -61,7 +62,6 @@ module tk_trigger #(
   localparam LEVEL_W = $clog2(FLIGHT_DEPTH + 1);
   localparam TICK_IDX_W = 4;
   localparam SPAN_W = 2;
-  localparam HB_W = 5;
 
   // The head leaves the queue this many cycles before its decision cycle,
   // one cycle for each stage between the due check and the decision register.
@@ -180,16 +180,21 @@ module tk_trigger #(
   // plus one. The time base advances by exactly one every cycle, so this
   // takes the late time base input off the path through the due check into
   // the queue write enables. Only the first cycle after reset differs, while
-  // the queue is still empty.
-  reg [T0_W-1:0] timebase_reg;
+  // the queue is still empty. It is triplicated because one flipped bit
+  // would move a decision.
+  wire [T0_W-1:0] timebase_reg;
+  wire timebase_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      timebase_reg <= {T0_W{1'b0}};
-    end else begin
-      timebase_reg <= timebase_i[T0_W-1:0] + 1'b1;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(T0_W)
+  ) u_timebase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (timebase_i[T0_W-1:0] + 1'b1),
+      .q_o       (timebase_reg),
+      .mismatch_o(timebase_mismatch)
+  );
 
   // Check the head for its due cycle
   wire [ENTRY_W-1:0] head_entry;
@@ -314,6 +319,7 @@ module tk_trigger #(
 
   // Track deadtime, busy and dead cycles
   wire event_dead;
+  wire deadtime_legal;
 
   tk_trigger_deadtime u_deadtime (
       .clk             (clk),
@@ -328,7 +334,8 @@ module tk_trigger #(
       .accept_i        (trigger_accept_o),
       .cfg_deadtime_i  (cfg_deadtime_i),
       .event_dead_o    (event_dead),
-      .cycle_dead_o    (cycle_dead_o)
+      .cycle_dead_o    (cycle_dead_o),
+      .legal_o         (deadtime_legal)
   );
 
   // Run engines, prescale and class in stages 3 and 4
@@ -365,22 +372,46 @@ module tk_trigger #(
 
   assign in_flight_o = push_valid || !flight_empty || s1_valid || s2_valid || engines_busy;
 
-  // Beat from a free-running counter
-  wire [HB_W-1:0] beat_count;
-  wire beat_mismatch;
+  // Report an uncorrectable entry as it leaves the queue
+  wire flight_fault;
+  wire flight_fault_mismatch;
 
   tk_tmr_reg #(
-      .WIDTH(HB_W)
+      .WIDTH(1)
+  ) u_flight_fault (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (head_valid && head_uncorr),
+      .q_o       (flight_fault),
+      .mismatch_o(flight_fault_mismatch)
+  );
+
+  assign flight_ecc_fault_o = flight_fault;
+
+  // Beat while the time base moves, no good head is past its due cycle and
+  // the deadtime count is in range. Waiting for events, for the due cycle
+  // or through busy and deadtime are legal, so the unit beats every cycle.
+  wire head_overdue;
+  wire time_moves;
+  wire beat;
+  wire beat_mismatch;
+
+  assign head_overdue = head_valid && !head_uncorr && head_due && (head_age != {1'b0, due_age});
+  assign time_moves   = timebase_reg == timebase_i[T0_W-1:0];
+
+  tk_tmr_reg #(
+      .WIDTH(1)
   ) u_beat (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       (local_rst_i ? {HB_W{1'b0}} : beat_count + 1'b1),
-      .q_o       (beat_count),
+      .d_i       (time_moves && !head_overdue && deadtime_legal),
+      .q_o       (beat),
       .mismatch_o(beat_mismatch)
   );
 
-  assign heartbeat_o = &beat_count;
+  assign heartbeat_o = beat;
 
   // Leave the queue level and the voter flags to the bound checker
   wire unused_status = ^{
@@ -401,6 +432,8 @@ module tk_trigger #(
     flight_entry[SUM_W-1:0],
     s1_mismatch,
     s2_mismatch,
+    timebase_mismatch,
+    flight_fault_mismatch,
     beat_mismatch
   };
 

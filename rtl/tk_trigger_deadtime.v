@@ -17,7 +17,8 @@ module tk_trigger_deadtime (
     input [`TK_DEADTIME_W-1:0] cfg_deadtime_i,
 
     output event_dead_o,
-    output cycle_dead_o
+    output cycle_dead_o,
+    output legal_o
 );
 
   localparam DT_W = `TK_DEADTIME_W;
@@ -34,19 +35,30 @@ module tk_trigger_deadtime (
       .sync_o (busy_sync)
   );
 
-  // Accept deadtime counter
+  // Accept deadtime counter and the length it was loaded with
   wire [DT_W-1:0] deadtime_count;
-  reg  [DT_W-1:0] deadtime_next;
+  wire [DT_W-1:0] deadtime_limit;
+  wire count_legal;
+  reg [DT_W-1:0] deadtime_next;
+  reg [DT_W-1:0] limit_next;
+
+  // A count above its load is held, not run down, so the unit stops beating
+  // and its local reset clears it within the watchdog timeout.
+  assign count_legal = deadtime_count <= deadtime_limit;
 
   always @(*) begin
+    deadtime_next = deadtime_count;
+    limit_next = deadtime_limit;
     if (local_rst_i) begin
       deadtime_next = {DT_W{1'b0}};
+      limit_next = {DT_W{1'b0}};
+    end else if (!count_legal) begin
+      deadtime_next = deadtime_count;
     end else if (accept_i) begin
       deadtime_next = cfg_deadtime_i;
+      limit_next = cfg_deadtime_i;
     end else if (deadtime_count != {DT_W{1'b0}}) begin
       deadtime_next = deadtime_count - 1'b1;
-    end else begin
-      deadtime_next = deadtime_count;
     end
   end
 
@@ -56,13 +68,13 @@ module tk_trigger_deadtime (
   wire control_mismatch;
 
   tk_tmr_reg #(
-      .WIDTH(DT_W + 2)
+      .WIDTH(2 * DT_W + 2)
   ) u_control (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       ({deadtime_next, busy_sync && !local_rst_i, !msg_room_i}),
-      .q_o       ({deadtime_count, busy_dead, room_dead}),
+      .d_i       ({limit_next, deadtime_next, busy_sync && !local_rst_i, !msg_room_i}),
+      .q_o       ({deadtime_limit, deadtime_count, busy_dead, room_dead}),
       .mismatch_o(control_mismatch)
   );
 
@@ -76,6 +88,8 @@ module tk_trigger_deadtime (
 
   assign cycle_dead_o = busy_dead || (deadtime_count != {DT_W{1'b0}}) || room_dead ||
       commit_inhibit_i || unit_inhibit_i || unit_dead;
+
+  assign legal_o = count_legal;
 
   wire unused_mismatch = control_mismatch;
 

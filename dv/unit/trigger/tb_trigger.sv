@@ -46,6 +46,7 @@ module tb_trigger;
   wire [N_OUT-1:0] acc_neural;
   wire cycle_dead;
   wire in_flight;
+  wire flight_ecc_fault;
   wire heartbeat;
 
   always #5 clk = ~clk;
@@ -89,6 +90,7 @@ module tb_trigger;
       .acc_neural_o     (acc_neural),
       .cycle_dead_o     (cycle_dead),
       .in_flight_o      (in_flight),
+      .flight_ecc_fault_o(flight_ecc_fault),
       .heartbeat_o      (heartbeat)
   );
 
@@ -157,6 +159,25 @@ module tb_trigger;
   int upset_count = 0;
   int corrected_heads = 0;
   bit disturb = 1'b1;
+
+  // Uncorrectable entries: the decision cycle each event is expected at, in
+  // queue order, and the cycles at which a fault report is expected
+  int last_expected_decision = -100;
+  int bad_permille = 0;
+  int bad_pending[int];
+  int bad_entries = 0;
+  int bad_decided = 0;
+  int fault_due[int];
+  int faults_seen = 0;
+  int behind_bad = 0;
+  bit last_was_bad = 1'b0;
+
+  // Stuck state and heartbeat
+  bit stuck = 1'b0;
+  int stuck_at = -1;
+  int beat_low_cycles = 0;
+  int stuck_recoveries = 0;
+  int beat_check_from = 2;
 
   task automatic fail(input string msg);
     errors++;
@@ -319,9 +340,41 @@ module tb_trigger;
       evt_valid = 1'b1;
       evt_t0 = t0[15:0];
       evt_summary = summary;
-      if (ev_t0.exists(t0 + lat)) fail("two events share a decision cycle in the testbench");
-      ev_t0[t0+lat] = t0;
-      ev_summary[t0+lat] = summary;
+      if (bad_permille != 0 && chance(bad_permille)) begin
+        int head;
+        int decide_at;
+        // The entry reaches the head three cycles after its window closes,
+        // or two cycles before the decision of the entry ahead of it
+        head = n + 3;
+        if (last_expected_decision - 2 > head) head = last_expected_decision - 2;
+        decide_at = head + 4;
+        bad_pending[n+2] = int'(dut.u_flight.wr_ptr);
+        fault_due[head+1] = t0;
+        bad_entries++;
+        if (ev_t0.exists(decide_at)) fail("two events share a decision cycle in the testbench");
+        ev_t0[decide_at] = -1 - t0;
+        ev_summary[decide_at] = summary;
+        last_expected_decision = decide_at;
+        last_was_bad = 1'b1;
+      end else begin
+        if (last_was_bad) behind_bad++;
+        last_was_bad = 1'b0;
+        if (ev_t0.exists(t0 + lat)) fail("two events share a decision cycle in the testbench");
+        ev_t0[t0+lat] = t0;
+        ev_summary[t0+lat] = summary;
+        last_expected_decision = t0 + lat;
+      end
+    end
+
+    // Flip two bits of a marked entry once it is stored
+    if (bad_pending.exists(n)) begin
+      int first_bit;
+      int second_bit;
+      first_bit  = below(26);
+      second_bit = (first_bit + 1 + below(25)) % 26;
+      `TB_FLIGHT_MEM[bad_pending[n]][first_bit]  = ~`TB_FLIGHT_MEM[bad_pending[n]][first_bit];
+      `TB_FLIGHT_MEM[bad_pending[n]][second_bit] = ~`TB_FLIGHT_MEM[bad_pending[n]][second_bit];
+      bad_pending.delete(n);
     end
 
     // Neural tick outputs at 16k + 60
@@ -347,6 +400,17 @@ module tb_trigger;
     // Upsets from outside, one bit at a time
     if (upsets && n % 97 == 0) inject_upset();
 
+    // Stuck deadtime: a count above its load in all three copies, placed on a
+    // cycle without a decision because the decision of this cycle was taken before
+    if (stuck_at == n && !ev_t0.exists(n)) begin
+      deposit_stuck_deadtime();
+      stuck = 1'b1;
+      deadtime_model = 65535;
+      $display("[%0d] deadtime count 0xFFFF above its load 0 deposited in all copies", n);
+    end else if (stuck_at == n) begin
+      stuck_at++;
+    end
+
     #1;
 
     if (dut.head_valid && dut.head_single_err) corrected_heads++;
@@ -354,7 +418,21 @@ module tb_trigger;
     // Expected outputs of this cycle
     exp_decide = ev_t0.exists(n);
     exp_accept = 1'b0;
-    if (exp_decide) begin
+    if (exp_decide && ev_t0[n] < 0) begin
+      // An uncorrectable entry is DEAD and counts no engine
+      cls = `TK_CLASS_DEAD;
+      fired = '0;
+      passed = '0;
+      class_seen[cls]++;
+      decisions++;
+      bad_decided++;
+      last_decision = n;
+      if (!decide_stb) fail($sformatf("missing early decision of bad t0=%0d", -1 - ev_t0[n]));
+      else if (decide_class !== `TK_CLASS_DEAD)
+        fail($sformatf("bad t0=%0d class %0d, expected DEAD", -1 - ev_t0[n], decide_class));
+      else if (eng_fired !== 0 || eng_passed !== 0 || presc_step !== 0)
+        fail($sformatf("bad t0=%0d decided with engine bits", -1 - ev_t0[n]));
+    end else if (exp_decide) begin
       model_decide(ev_t0[n], ev_summary[n], n, cls, fired, passed, full_summary, neural);
       exp_accept = cls == `TK_CLASS_ACCEPTED;
       class_seen[cls]++;
@@ -394,8 +472,25 @@ module tb_trigger;
     if (n >= 4 && cycle_dead !== exp_dead)
       fail($sformatf("cycle_dead %0d, expected %0d", cycle_dead, exp_dead));
 
+    // One fault report per uncorrectable entry, the cycle after it reaches the head
+    if (flight_ecc_fault) faults_seen++;
+    if (flight_ecc_fault !== fault_due.exists(n))
+      fail($sformatf("flight ECC fault %0d, expected %0d", flight_ecc_fault, fault_due.exists(n)));
+    if (fault_due.exists(n)) fault_due.delete(n);
+
+    // Beat every cycle unless the deadtime was left stuck
+    if (n >= beat_check_from && !stuck && heartbeat !== 1'b1) fail("heartbeat missing in a legal state");
+    if (stuck && n > stuck_at + 1) begin
+      if (!local_rst && heartbeat !== 1'b0) fail("heartbeat while the deadtime is stuck");
+      if (heartbeat === 1'b0) beat_low_cycles++;
+    end
+
     in_flight_model = 0;
-    foreach (ev_t0[d]) if (ev_t0[d] + win + 1 <= n && d >= n) in_flight_model++;
+    foreach (ev_t0[d]) begin
+      int t0;
+      t0 = ev_t0[d] < 0 ? -1 - ev_t0[d] : ev_t0[d];
+      if (t0 + win + 1 <= n && d >= n) in_flight_model++;
+    end
     if (in_flight_model > max_in_flight) max_in_flight = in_flight_model;
     if (in_flight !== (in_flight_model != 0))
       fail($sformatf("in_flight %0d, expected %0d events", in_flight, in_flight_model));
@@ -410,7 +505,16 @@ module tb_trigger;
         end
       end
     end
-    if (local_rst) deadtime_model = 0;
+    if (local_rst) begin
+      deadtime_model = 0;
+      if (stuck && n > stuck_at + 2) begin
+        stuck = 1'b0;
+        stuck_recoveries++;
+        beat_check_from = n + 2;
+        $display("[%0d] local reset cleared the stuck deadtime after %0d silent cycles", n,
+                 beat_low_cycles);
+      end
+    end else if (stuck) deadtime_model = 65535;
     else if (exp_accept) deadtime_model = cfg_deadtime;
     else if (deadtime_model != 0) deadtime_model--;
     cycle++;
@@ -447,6 +551,18 @@ module tb_trigger;
     endcase
   endtask
 
+  // Place a deadtime count above its load into every copy of the control triplet
+  localparam DT_W = 16;
+
+  task automatic deposit_stuck_deadtime();
+    logic [2*DT_W+1:0] word;
+    word = dut.u_deadtime.u_control.copy0_reg;
+    word[2*DT_W+1:2] = {16'h0000, 16'hFFFF};
+    dut.u_deadtime.u_control.copy0_reg = word;
+    dut.u_deadtime.u_control.copy1_reg = word;
+    dut.u_deadtime.u_control.copy2_reg = word;
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "trigger";
@@ -471,6 +587,38 @@ module tb_trigger;
       disturb = 1'b1;
       run_phase(255, 1, 4000, 0, 1'b1, 3, 3);
       run_phase(192, 4, 4000, 0, 1'b1, 0, 1);
+    end else if (test_name == "trigger_flight_ecc") begin
+      // Two upsets in one entry, with good events close behind it
+      disturb = 1'b0;
+      bad_permille = 150;
+      run_phase(192, 1, 3000, 0, 1'b1, 0, 3);
+      run_phase(96, 4, 3000, 200, 1'b0, 0, 2);
+      disturb = 1'b1;
+      run_phase(255, 8, 4000, 300, 1'b0, 4, 2);
+      bad_permille = 0;
+      $display("[%0d] %0d uncorrectable entries, %0d decided early, %0d faults, %0d events decided behind one",
+               cycle, bad_entries, bad_decided, faults_seen, behind_bad);
+      if (bad_entries < 50 || bad_decided != bad_entries || faults_seen != bad_entries)
+        fail("uncorrectable entries were not all decided and reported");
+      if (behind_bad < 20) fail("too few good events behind an uncorrectable entry");
+    end else if (test_name == "trigger_stuck") begin
+      // Stick the deadtime in mid-traffic, let the beat stay low, then reset the unit
+      disturb = 1'b0;
+      for (int round = 0; round < 3; round++) begin
+        stuck_at = cycle + 500 + below(300);
+        beat_low_cycles = 0;
+        run_phase(192, 1 + below(8), 1500, 150, 1'b0, 0, 2);
+        if (!stuck) fail("deposit did not happen");
+        $display("[%0d] beat low for %0d cycles, starting the local reset", cycle, beat_low_cycles);
+        if (beat_low_cycles < 900) fail("beat returned without a local reset");
+        lrst_left   = 16;
+        settle_left = 16 + 128;
+        run_phase(192, 1 + below(8), 800, 150, 1'b0, 3, 2);
+        if (stuck) fail("local reset did not clear the stuck deadtime");
+      end
+      disturb = 1'b1;
+      run_phase(192, 1, 3000, 300, 1'b1, 0, 1);
+      if (stuck_recoveries != 3) fail("expected three recoveries");
     end else if (test_name == "trigger_upset") begin
       upsets  = 1'b1;
       disturb = 1'b0;
@@ -490,10 +638,12 @@ module tb_trigger;
         cycle, decisions, class_seen[0], class_seen[1], class_seen[2], class_seen[3],
         class_seen[4], two_apart, max_in_flight, upset_count, corrected_heads);
     if (upsets && corrected_heads < 10) fail("upsets never reached a head entry");
-    for (int c = 0; c < 5; c++) if (class_seen[c] == 0) fail($sformatf("class %0d never seen", c));
     if (two_apart == 0) fail("no decisions two cycles apart");
-    if (test_name != "trigger_random" && max_in_flight < 120)
-      fail($sformatf("storm reached only %0d in flight", max_in_flight));
+    // The class and storm checks belong to the traffic tests
+    if (test_name == "trigger_latency" || test_name == "trigger_upset" || test_name == "trigger_random")
+      for (int c = 0; c < 5; c++) if (class_seen[c] == 0) fail($sformatf("class %0d never seen", c));
+    if (test_name == "trigger_latency" || test_name == "trigger_upset")
+      if (max_in_flight < 120) fail($sformatf("storm reached only %0d in flight", max_in_flight));
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
