@@ -35,7 +35,6 @@ module tk_evt_out #(
   localparam OCC_W = 3;
   localparam WORD_IDX_W = 3;
   localparam HALF_W = 16;
-  localparam HB_W = 5;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
   // Lay out one message record, words 1 to 6
@@ -145,6 +144,7 @@ module tk_evt_out #(
   wire load_word;
   wire load_abort;
   wire load_crc;
+  wire sequence_legal;
 
   assign handshake = out_valid && m_axis_tready;
   assign out_free = !out_valid || m_axis_tready;
@@ -153,10 +153,14 @@ module tk_evt_out #(
   // A complete message at the output register still holds its slot until its handshake
   assign head_ready = (occupancy != {OCC_W{1'b0}}) && !(out_valid && out_last && out_complete);
 
+  // Between messages the word index is zero. The sequencer holds in any other
+  // state, so the unit stops beating and its local reset restarts the index.
+  assign sequence_legal = in_progress || (word_index == {WORD_IDX_W{1'b0}});
+
   // After a local reset the word index restarts, so progress without an index marks a cut message
   assign abort_due = in_progress && (word_index == {WORD_IDX_W{1'b0}});
   assign load_abort = !local_rst_i && out_free && abort_due;
-  assign load_word = !local_rst_i && out_free && !abort_due && head_ready;
+  assign load_word = !local_rst_i && sequence_legal && out_free && !abort_due && head_ready;
   assign load_crc = load_word && (word_index == `TK_MSG_W_CRC);
 
   // Select the next word of the head message
@@ -273,29 +277,44 @@ module tk_evt_out #(
       .mismatch_o(progress_mismatch)
   );
 
-  // Word index and heartbeat are sequencer state, cleared by the local reset
+  // The word index is sequencer state, cleared by the local reset
   wire [WORD_IDX_W-1:0] word_index_next;
-  wire [HB_W-1:0] beat_count;
 
   assign word_index_next = local_rst_i ? {WORD_IDX_W{1'b0}} : load_word ? word_index + 1'b1 : word_index;
 
   tk_tmr_reg #(
-      .WIDTH(WORD_IDX_W + HB_W)
+      .WIDTH(WORD_IDX_W)
   ) u_sequencer (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       ({word_index_next, local_rst_i ? {HB_W{1'b0}} : beat_count + 1'b1}),
-      .q_o       ({word_index, beat_count}),
+      .d_i       (word_index_next),
+      .q_o       (word_index),
       .mismatch_o(index_mismatch)
   );
 
-  assign heartbeat_o   = &beat_count;
+  // Beat while the sequencer state is legal. Sending, holding a word while
+  // TREADY is low and waiting for a message are all legal, so it beats every cycle.
+  wire beat;
+  wire beat_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_beat (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (sequence_legal && (out_last || !out_complete)),
+      .q_o       (beat),
+      .mismatch_o(beat_mismatch)
+  );
+
+  assign heartbeat_o   = beat;
 
   assign m_axis_tvalid = out_valid;
   assign m_axis_tdata  = out_data_reg;
   assign m_axis_tlast  = out_last;
 
-  wire unused_mismatch = ^{queue_mismatch, progress_mismatch, index_mismatch};
+  wire unused_mismatch = ^{queue_mismatch, progress_mismatch, index_mismatch, beat_mismatch};
 
 endmodule

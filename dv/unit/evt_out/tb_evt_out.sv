@@ -118,6 +118,14 @@ module tb_evt_out;
   bit prev_last;
   int max_occupancy = 0;
 
+  // Stuck sequencer and heartbeat
+  int stuck_at = -1;
+  bit stuck = 1'b0;
+  int stuck_from = 0;
+  int beat_low_cycles = 0;
+  int stuck_recoveries = 0;
+  int beat_check_from = 2;
+
   function automatic void fail(input string msg);
     errors++;
     if (errors < 20) $display("[%0d] ERROR %s", cycle, msg);
@@ -190,6 +198,24 @@ module tb_evt_out;
       last_reset = n;
       resets++;
     end
+    // Place a nonzero word index between messages into every copy, then reset the unit.
+    // The output register is empty then, so the checker's CRC word rule is not broken.
+    if (stuck_at >= 0 && n >= stuck_at && !stuck && dut.in_progress == 1'b0 && !tvalid) begin
+      dut.u_sequencer.copy0_reg = 3'd5;
+      dut.u_sequencer.copy1_reg = 3'd5;
+      dut.u_sequencer.copy2_reg = 3'd5;
+      stuck = 1'b1;
+      stuck_from = n;
+      stuck_at = -1;
+      beat_low_cycles = 0;
+      $display("[%0d] word index 5 deposited between messages", n);
+    end
+    if (stuck && beat_low_cycles >= 600 && lrst_left == 0) begin
+      lrst_left  = 16;
+      last_reset = n;
+      resets++;
+      $display("[%0d] beat low for %0d cycles, starting the local reset", n, beat_low_cycles);
+    end
     local_rst = lrst_left != 0;
     // The watchdog restarts its timer after a reset, so gaps are measured from there
     if (local_rst) last_beat = n;
@@ -260,6 +286,20 @@ module tb_evt_out;
     if (occupancy > max_occupancy) max_occupancy = occupancy;
     room_prev = msg_room;
 
+    // Beat every cycle in a legal state, never while the index is stuck
+    if (stuck && n >= stuck_from + 2) begin
+      if (heartbeat !== 1'b0) fail("heartbeat with an illegal word index");
+      else beat_low_cycles++;
+      if (tvalid && !prev_valid && !local_rst && !lrst_prev) fail("new word with an illegal word index");
+    end else if (!stuck && n >= beat_check_from && heartbeat !== 1'b1) begin
+      fail("heartbeat missing in a legal state");
+    end
+    if (stuck && local_rst) begin
+      stuck = 1'b0;
+      stuck_recoveries++;
+      beat_check_from = n + 2;
+    end
+
     // Heartbeat spacing
     if (heartbeat) begin
       if (n - last_beat > max_beat_gap) max_beat_gap = n - last_beat;
@@ -285,6 +325,36 @@ module tb_evt_out;
     cycle = 0;
     event_number = rnd();
     repeat (5) @(posedge clk);
+
+    if (test_name == "evt_out_stuck") begin
+      // Stick the sequencer three times in traffic, then drain
+      for (int round = 0; round < 3; round++) begin
+        stuck_at = cycle + 200 + below(2000);
+        ready_permille = 800;
+        accept_permille = 30;
+        repeat (2000) step();
+        // A long TREADY stall can delay the deposit, which waits for an empty output register
+        while ((stuck || stuck_at >= 0) && cycle < MAX_CYCLES / 2) step();
+        if (stuck || stuck_at >= 0) fail("the deposit or the local reset did not happen");
+      end
+      accepts_on = 1'b0;
+      ready_permille = 1000;
+      stall_left = 0;
+      while (expected.size() != 0 && cycle < MAX_CYCLES - 100) step();
+      repeat (50) step();
+      $display("[%0d] messages %0d, recoveries %0d, max occupancy %0d", cycle, messages,
+               stuck_recoveries, max_occupancy);
+      if (stuck_recoveries != 3) fail("expected three recoveries from the stuck index");
+      if (expected.size() != 0) fail($sformatf("%0d messages never arrived", expected.size()));
+      if (max_occupancy != 4) fail("the queue never filled while stuck");
+      if (errors == 0) begin
+        $display("PASS %s", test_name);
+        $finish;
+      end else begin
+        $display("FAIL %s: %0d mismatches", test_name, errors);
+        $fatal(1);
+      end
+    end
 
     // Traffic with random ready, then stretches held low, then a burst that fills the queue
     ready_permille = 900;

@@ -3,7 +3,7 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
-EVT_OUT_TESTS := evt_out evt_out_reset
+EVT_OUT_TESTS := evt_out evt_out_reset evt_out_stuck
 TESTS += $(EVT_OUT_TESTS)
 
 EVT_OUT_RTL := rtl/tk_evt_out.v rtl/tk_crc32.v rtl/tk_tmr_reg.v
