@@ -7,6 +7,7 @@ module tk_counters #(
 ) (
     input clk,
     input rst_n,
+    input local_rst_i,
 
     input pps_i,
     input [31:0] mission_time_i,
@@ -40,7 +41,8 @@ module tk_counters #(
     output [`TK_CNT_W-1:0] spike_overflow_count_o,
     output [`TK_SMALL_CNT_W-1:0] pps_early_count_o,
     output [`TK_SMALL_CNT_W-1:0] pps_step_count_o,
-    output [`TK_CNT_W-1:0] tmr_mismatch_count_o
+    output [`TK_CNT_W-1:0] tmr_mismatch_count_o,
+    output heartbeat_o
 );
 
   localparam CNT_W = `TK_CNT_W;
@@ -112,10 +114,12 @@ module tk_counters #(
   // Keep the time tag
   wire pps_early;
   wire pps_step;
+  wire timetag_legal;
 
   tk_timetag u_timetag (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .local_rst_i         (local_rst_i),
       .pps_i               (pps_i),
       .mission_time_i      (mission_time_i[`TK_TAG_SEC_W-1:0]),
       .mission_time_valid_i(mission_time_valid_i),
@@ -125,6 +129,7 @@ module tk_counters #(
       .flywheel_o          (flywheel_o),
       .early_o             (pps_early),
       .step_o              (pps_step),
+      .legal_o             (timetag_legal),
       .mismatch_o          (mismatch[MM_TIMETAG])
   );
 
@@ -256,6 +261,21 @@ module tk_counters #(
     end
   endgenerate
 
-  wire unused_mission = ^mission_time_i[31:`TK_TAG_SEC_W];
+  // Beat while the time tag steps and its PPS control is legal. A missing or
+  // early PPS is legal, so the unit beats every cycle.
+  wire beat_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_beat (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (timetag_legal),
+      .q_o       (heartbeat_o),
+      .mismatch_o(beat_mismatch)
+  );
+
+  wire unused_mission = ^{mission_time_i[31:`TK_TAG_SEC_W], beat_mismatch};
 
 endmodule

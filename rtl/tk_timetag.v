@@ -5,6 +5,7 @@
 module tk_timetag (
     input clk,
     input rst_n,
+    input local_rst_i,
 
     input pps_i,
     input [`TK_TAG_SEC_W-1:0] mission_time_i,
@@ -16,6 +17,7 @@ module tk_timetag (
     output flywheel_o,
     output early_o,
     output step_o,
+    output legal_o,
     output mismatch_o
 );
 
@@ -252,7 +254,8 @@ module tk_timetag (
   wire past_max = flags[4];
   wire reach_nominal = flags[3];
   wire reach_half = flags[2];
-  wire spacing_ok = spacing_seen && flags[1] && flags[0];
+  wire spacing_legal;
+  wire spacing_ok = spacing_seen && spacing_legal && !local_rst_i && flags[1] && flags[0];
 
   // Flags of the restart candidates, c = 1 with spacing 0
   wire [FLAG_W-1:0] flags_restart = {
@@ -392,6 +395,13 @@ module tk_timetag (
         flags_next[1:0] = flags_spacing_one;
       end
     end
+    if (local_rst_i) begin
+      spacing_seen_next = 1'b0;
+      spacing_next = {WIDE_W{1'b0}};
+    end else if (!spacing_legal) begin
+      spacing_seen_next = spacing_seen;
+      spacing_next = spacing;
+    end
   end
 
   // A strobe in the restart cycle stays pending for the next second
@@ -408,6 +418,13 @@ module tk_timetag (
       pending_valid_next = 1'b0;
     end
   end
+
+  // Locked, the spacing is always clear. Flywheeling, a spacing that has seen
+  // an edge is at least one. Any other spacing is held until the local reset
+  // clears it, so the unit stops beating.
+  wire spacing_zero = spacing == {WIDE_W{1'b0}};
+
+  assign spacing_legal = flywheel ? !(spacing_seen && spacing_zero) : !spacing_seen && spacing_zero;
 
   // Triplicate the time tag state
 
@@ -451,6 +468,11 @@ module tk_timetag (
       .q_o({pps_prev, flywheel, spacing_seen, pending_valid, spacing, pending_sec}),
       .mismatch_o(state_mismatch[1])
   );
+
+  // The count always runs one ahead of the cycle field
+  wire [CYC_W-1:0] cyc_inc = cyc + 1'b1;
+
+  assign legal_o = spacing_legal && (count[CYC_W-1:0] == cyc_inc);
 
   assign time_tag_o = {sec, cyc};
   assign flywheel_o = flywheel;

@@ -10,6 +10,7 @@ module tb_counters;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
+  reg local_rst = 1'b0;
   reg pps = 1'b0;
   reg [31:0] mission_time = 32'h0;
   reg mission_time_valid = 1'b0;
@@ -42,6 +43,7 @@ module tb_counters;
   wire [15:0] pps_early_count;
   wire [15:0] pps_step_count;
   wire [31:0] tmr_mismatch_count;
+  wire heartbeat;
 
   always #5 clk = ~clk;
 
@@ -50,6 +52,7 @@ module tb_counters;
   ) dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .local_rst_i           (local_rst),
       .pps_i                 (pps),
       .mission_time_i        (mission_time),
       .mission_time_valid_i  (mission_time_valid),
@@ -80,7 +83,8 @@ module tb_counters;
       .spike_overflow_count_o(spike_overflow_count),
       .pps_early_count_o     (pps_early_count),
       .pps_step_count_o      (pps_step_count),
-      .tmr_mismatch_count_o  (tmr_mismatch_count)
+      .tmr_mismatch_count_o  (tmr_mismatch_count),
+      .heartbeat_o           (heartbeat)
   );
 
   // Seeded generator
@@ -128,6 +132,20 @@ module tb_counters;
   bit mtime_on = 1'b1;
   int max_fly = 0;
   int fly_cycles = 0;
+
+  // Local resets and the stuck spacing
+  bit lrst_h[MAX_CYCLES];
+  int lrst_left = 0;
+  int lrst_permille = 0;
+  int local_resets = 0;
+  bit stuck = 1'b0;
+  int stuck_at = -1;
+  int stuck_from = 0;
+  int beat_low_cycles = 0;
+  int stuck_recoveries = 0;
+  int stuck_in_flywheel = 0;
+  int beat_check_from = 2;
+  int reset_edges = 0;
 
   // PPS plan
   int next_pps;
@@ -177,9 +195,13 @@ module tb_counters;
       end
     end else begin
       longint unsigned spacing;
+      bit measured;
       fly_cycles++;
-      spacing = n - t_last_edge;
-      if (e && t_last_edge >= 0 && spacing >= nominal - tolerance && spacing <= nominal + tolerance) begin
+      spacing  = n - t_last_edge;
+      // The spacing is not measured in a local reset or while it is stuck
+      measured = !lrst_h[n] && !stuck;
+      if (e && !measured) reset_edges++;
+      if (e && measured && t_last_edge >= 0 && spacing >= nominal - tolerance && spacing <= nominal + tolerance) begin
         restart = 1'b1;
         reacquires++;
         m_step = (m_step + 1) & 16'hFFFF;
@@ -195,7 +217,7 @@ module tb_counters;
         end
         t_cyc = 0;
       end else begin
-        if (e) t_last_edge = n;
+        if (e && measured) t_last_edge = n;
         if (c >= nominal) begin
           t_cyc = 0;
           t_sec = t_sec + 1;
@@ -204,6 +226,7 @@ module tb_counters;
         end
       end
     end
+    if (lrst_h[n]) t_last_edge = -1;
     t_sec &= 64'h1F_FFFF;
     if (mission_time_valid) begin
       t_pend_valid = 1'b1;
@@ -353,7 +376,35 @@ module tb_counters;
     end
     if (n == 200) preload_near_wrap();
 
+    // Local resets of the unit, and a spacing that has seen an edge but reads zero
+    if (lrst_left == 0 && !stuck && chance(lrst_permille)) lrst_left = 16;
+    if (stuck && beat_low_cycles >= 500 && lrst_left == 0) begin
+      $display("[%0d] beat low for %0d cycles, starting the local reset", n, beat_low_cycles);
+      lrst_left = 16;
+    end
+    local_rst = lrst_left != 0;
+    lrst_h[n] = local_rst;
+    if (lrst_left == 16) local_resets++;
+    if (lrst_left) lrst_left--;
+    if (stuck_at >= 0 && n >= stuck_at && !local_rst) begin
+      deposit_stuck_spacing();
+      stuck = 1'b1;
+      stuck_from = n;
+      stuck_at = -1;
+      beat_low_cycles = 0;
+      if (t_fly) stuck_in_flywheel++;
+      $display("[%0d] spacing seen with spacing 0 deposited, flywheel %0d", n, t_fly);
+    end
+
     #1;
+
+    // Beat every cycle in a legal state, never while the spacing is stuck
+    if (stuck && n >= stuck_from + 1) begin
+      if (heartbeat !== 1'b0) fail("heartbeat with a stuck spacing");
+      else beat_low_cycles++;
+    end else if (!stuck && n >= beat_check_from && heartbeat !== 1'b1) begin
+      fail("heartbeat missing in a legal state");
+    end
 
     // Compare every output with the model values of this cycle
     check(timebase, m_elapsed & 16'hFFFF, "timebase");
@@ -405,7 +456,27 @@ module tb_counters;
     m_spike += spike_drop;
     if (n >= 1 && upset_h[n-1]) m_mismatch++;
     time_model(n);
+    if (stuck && local_rst) begin
+      stuck = 1'b0;
+      stuck_recoveries++;
+      beat_check_from = n + 2;
+    end
     cycle++;
+  endtask
+
+  // Mark the spacing as having seen an edge while it reads zero, in every copy
+  localparam SPACING_LSB = 21;
+  localparam SPACING_W = 28;
+  localparam SEEN_BIT = SPACING_LSB + SPACING_W + 1;
+
+  task automatic deposit_stuck_spacing();
+    logic [52:0] word;
+    word = dut.u_timetag.u_control.copy0_reg;
+    word[SEEN_BIT] = 1'b1;
+    word[SPACING_LSB+:SPACING_W] = '0;
+    dut.u_timetag.u_control.copy0_reg = word;
+    dut.u_timetag.u_control.copy1_reg = word;
+    dut.u_timetag.u_control.copy2_reg = word;
   endtask
 
   task automatic run_pps(input int mode, input int period, input int cycles, input int first);
@@ -424,40 +495,69 @@ module tb_counters;
     cycle = 0;
     repeat (5) @(posedge clk);
 
-    // Locked on a nominal PPS
-    run_pps(0, 1000, 5200, 300);
-    // Early pulses are ignored and counted
-    run_pps(1, 1000, 5200, 1000);
-    // Slow and fast clocks within tolerance
-    run_pps(0, 1015, 4200, 1015);
-    run_pps(0, 985, 4200, 985);
-    // Outage, then PPS back on a drifting clock at a new phase
-    run_pps(2, 1000, 3500, 1000);
-    run_pps(0, 1012, 4300, 437);
-    run_pps(2, 1000, 6000, 1000);
-    run_pps(0, 990, 4300, 811);
-    // Outage with single stray edges, then a clean return
-    run_pps(2, 1000, 2500, 1000);
-    run_pps(1, 1700, 3500, 100);
-    run_pps(0, 1000, 4500, 333);
-    // Returns without a pending mission time, at phases on both sides of the half second
-    mtime_on = 1'b0;
-    repeat (8) begin
+    if (test_name == "counters_stuck") begin
+      // Local resets in traffic keep every count and the time tag
+      lrst_permille = 3;
+      run_pps(0, 1000, 5200, 300);
+      run_pps(2, 1000, 3500, 1000);
+      run_pps(1, 1000, 4300, 200);
+      lrst_permille = 0;
+      // A stuck spacing, locked and flywheeling, is held until a local reset
+      stuck_at = cycle + 3200;
+      run_pps(0, 1008, 4300, 437);
+      run_pps(0, 1000, 3000, 500);
+      stuck_at = cycle + 2400;
       run_pps(2, 1000, 2600, 1000);
-      run_pps(0, 990 + below(20), 3200, 1 + below(999));
+      run_pps(0, 995, 5000, 250);
+      stuck_at = cycle + 2200;
+      run_pps(2, 1000, 4000, 1000);
+      run_pps(0, 1000, 5000, 700);
+      $display(
+          "[%0d] local resets %0d, edges not measured %0d, stuck recoveries %0d (%0d flywheeling), re-acquired %0d",
+          cycle, local_resets, reset_edges, stuck_recoveries, stuck_in_flywheel, reacquires);
+      if (stuck_recoveries != 3 || stuck_in_flywheel != 2)
+        fail("expected three recoveries, two while flywheeling");
+      if (local_resets < 30) fail("too few local resets");
+      if (reset_edges == 0) fail("no edge met a reset or a stuck spacing");
+      if (reacquires < 3) fail("the time tag did not re-acquire after the resets");
+    end else begin
+      // Locked on a nominal PPS
+      run_pps(0, 1000, 5200, 300);
+      // Early pulses are ignored and counted
+      run_pps(1, 1000, 5200, 1000);
+      // Slow and fast clocks within tolerance
+      run_pps(0, 1015, 4200, 1015);
+      run_pps(0, 985, 4200, 985);
+      // Outage, then PPS back on a drifting clock at a new phase
+      run_pps(2, 1000, 3500, 1000);
+      run_pps(0, 1012, 4300, 437);
+      run_pps(2, 1000, 6000, 1000);
+      run_pps(0, 990, 4300, 811);
+      // Outage with single stray edges, then a clean return
+      run_pps(2, 1000, 2500, 1000);
+      run_pps(1, 1700, 3500, 100);
+      run_pps(0, 1000, 4500, 333);
+      // Returns without a pending mission time, at phases on both sides of the half second
+      mtime_on = 1'b0;
+      repeat (8) begin
+        run_pps(2, 1000, 2600, 1000);
+        run_pps(0, 990 + below(20), 3200, 1 + below(999));
+      end
+      mtime_on = 1'b1;
+      // Random mixture
+      repeat (10) run_pps(below(3), 960 + below(80), 1500 + below(4000), 1 + below(900));
     end
-    mtime_on = 1'b1;
-    // Random mixture
-    repeat (10) run_pps(below(3), 960 + below(80), 1500 + below(4000), 1 + below(900));
 
     $display(
         "[%0d] edges %0d, restarts %0d, re-acquired %0d, early %0d, flywheel cycles %0d, upsets %0d",
         cycle, edges, restarts, reacquires, m_early, fly_cycles, upsets);
     $display("re-acquired with pending time %0d, past half second %0d, before half second %0d",
              reacq_kind[0], reacq_kind[1], reacq_kind[2]);
-    if (reacq_kind[0] == 0 || reacq_kind[1] == 0 || reacq_kind[2] == 0)
-      fail("a re-acquire case was never reached");
-    if (m_early < 3) fail("too few early pulses");
+    if (test_name != "counters_stuck") begin
+      if (reacq_kind[0] == 0 || reacq_kind[1] == 0 || reacq_kind[2] == 0)
+        fail("a re-acquire case was never reached");
+      if (m_early < 3) fail("too few early pulses");
+    end
     if (test_name == "counters_upset" && upsets < 100) fail("too few upsets");
     if (errors == 0) begin
       $display("PASS %s", test_name);

@@ -3,7 +3,7 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
-COUNTERS_TESTS := counters counters_upset
+COUNTERS_TESTS := counters counters_upset counters_stuck
 TESTS += $(COUNTERS_TESTS)
 
 COUNTERS_RTL := rtl/tk_counters.v rtl/tk_counters_count.v rtl/tk_timetag.v rtl/tk_tmr_reg.v rtl/tk_sync_2ff.v
