@@ -419,9 +419,18 @@ DEAD decision counts no engine and steps no prescaler.
 ACCEPTED. The event's message is then queued.
 
 A tick whose layer-2 output did not arrive at cycle 16k + 60, or that lies
-before cycle 0, reads as zero spikes with NEURAL_HELD. An in-flight event whose
-stored entry has an uncorrectable error (two upsets in one entry) is decided
-DEAD four cycles after it reaches the head of the queue, not at t0 + L.
+before cycle 0, reads as zero spikes with NEURAL_HELD.
+
+An in-flight event whose stored entry has an uncorrectable error (two upsets in
+one entry) leaves the queue in the cycle it reaches the head, and is decided
+early. Events reach the head in the order of their windows. Event i reaches it
+at cycle h = max(t0 + W + 3, D' - 2), where D' is the decision cycle of the
+event ahead of it in the queue (take D' as minus infinity if there is none). Its
+decision falls at cycle h + 4, which is never later than t0 + L. The decision
+is DEAD and is counted in CLASS_DEAD. It counts no engine, steps no prescaler,
+sends no message and starts no accept deadtime, and a FLIGHT_ECC fault of unit
+TRIGGER is logged for it. The events behind it are still decided at their own
+t0 + L.
 
 Deadtime
 ~~~~~~~~
@@ -620,6 +629,31 @@ cycles, the watchdog holds it in local reset for 16 cycles and then lets it
 settle for 128 cycles, and logs a WATCHDOG fault. Its timer restarts when the
 settle ends.
 
+===  ===========  ==========================================================  ============================================
+ID   Unit         Beats when                                                  Legal waits
+===  ===========  ==========================================================  ============================================
+7    TRIGGER      every cycle in which the time base has moved on by one,     no events, events waiting for t0 + L, busy
+                  no readable head of the in-flight queue is past its due     held high for any time, a running accept
+                  cycle, and the accept deadtime count does not exceed the    deadtime
+                  DEADTIME it was loaded with
+9    EVT_OUT      every cycle in which the message sequencer is legal: its    an empty message queue, a word held while
+                  word index is zero between messages, and a CRC word in      TREADY is low for any time
+                  the output register is marked TLAST
+10   COUNT        every cycle in which the time tag has stepped (its cycle    no PPS, early or stray PPS pulses,
+                  field is one below the count it runs on) and the PPS        flywheeling
+                  spacing measurement agrees with the lock state (clear
+                  while locked, at least one once an edge was seen while
+                  flywheeling)
+===  ===========  ==========================================================  ============================================
+
+In every legal state these units beat in every cycle. A unit of this table that
+finds its state illegal holds the offending value instead of acting on it, so
+it stays silent until the watchdog resets it. The held values are the trigger's
+accept deadtime count (the trigger stays dead meanwhile), the output
+sequencer's word index (no message is started meanwhile, and accepted messages
+wait in the queue) and the PPS spacing measurement (no re-acquisition
+meanwhile). The time tag and every count run on.
+
 ===  ===========  =============================================================
 ID   Unit         What a local reset clears
 ===  ===========  =============================================================
@@ -633,7 +667,12 @@ ID   Unit         What a local reset clears
 7    TRIGGER      Engines, prescale use, busy and the running accept deadtime; the in-flight events and their decision timer are kept and decided DEAD
 8    CFG          The APB slave and the CRC sweep; the active set and the commit engine are kept. PREADY stays low
 9    EVT_OUT      The message sequencer; the message queue and the output register are kept, so a cut message is closed and sent again
+10   COUNT        The PPS spacing measurement; every count, the time tag, the flywheel state and the pending mission time are kept. It inhibits no window, and its registers stay readable
 ===  ===========  =============================================================
+
+While COUNT is in local reset, a PPS edge that arrives while the time tag
+flywheels is not measured, so it neither re-acquires nor starts a spacing.
+Edges while locked are handled as always. The counters count through the reset.
 
 A local reset never touches a counter, the time tag, or the active
 configuration.
@@ -646,8 +685,8 @@ it is written into the active set.
 The fault log is a 32-entry FIFO of time tag, unit and cause. A fault that
 finds it full is dropped and counted. A push and a pop in one cycle both take
 effect. Faults raised in one cycle are logged one per cycle, each with the time
-tag of the cycle it is written, in this order: watchdog units 0 to 9, CFG_ECC,
-CFG_CRC, WEIGHT_ECC of layer 1, WEIGHT_ECC of layer 2 and SAFE_MODE. A fault
+tag of the cycle it is written, in this order: watchdog units 0 to 10, CFG_ECC,
+CFG_CRC, WEIGHT_ECC of layer 1, WEIGHT_ECC of layer 2, FLIGHT_ECC and SAFE_MODE. A fault
 raised while an earlier fault of the same source still waits is dropped and
 counted. Both dropped counts saturate at 0xFFFF, and WD_RESETS wraps.
 ``fault_irq_o`` is high while IRQ_EN is set and the log holds an entry.
@@ -660,6 +699,7 @@ Cause  Name            Raised by
 3      CFG_CRC         an active set CRC mismatch (unit CFG)
 4      WEIGHT_ECC      an uncorrectable weight row (unit L1 or L2)
 5      SAFE_MODE       entry into safe mode (unit 15)
+6      FLIGHT_ECC      an uncorrectable in-flight entry (unit TRIGGER)
 =====  ==============  =======================================================
 
 The block enters safe mode on WD_LIMIT local resets within one WD_WINDOW period
@@ -682,6 +722,10 @@ one closing word with TLAST, equal to the CRC-32 of the k words sent XOR
 of which no word was sent when the reset starts is not cut, and is sent without
 RETRY. The slot is
 freed only by the TLAST handshake of the complete message.
+
+A local reset that clears an illegal word index between messages cuts nothing.
+The messages that waited in the queue meanwhile are sent in order, each from
+its HEADER and without RETRY.
 
 Global reset
 ~~~~~~~~~~~~
@@ -945,7 +989,7 @@ commit.
      - 0
      - 0 to 48
    * - 0x1380+4u WD_TIMEOUT[u]
-     - [15:0] timeout in cycles of unit u (u < 10)
+     - [15:0] timeout in cycles of unit u (u < 11)
      - 4096
      - 64 or more
    * - 0x1400+8t TILE_RO[t]
