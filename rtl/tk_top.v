@@ -119,6 +119,7 @@ module tk_top #(
   wire safe_request;
   wire cfg_ecc_fault;
   wire cfg_crc_fault;
+  wire flight_ecc_fault;
 
   // Conditioner outputs
   wire [N_TILES-1:0] tile_hit;
@@ -239,12 +240,23 @@ module tk_top #(
   wire [`TK_SMALL_CNT_W-1:0] fault_overflow;
   wire [`TK_SMALL_CNT_W-1:0] wd_reset_count;
 
-  // Reset synchronizer
-  tk_reset_sync u_reset_sync (
-      .clk    (clk),
-      .rst_n_i(rst_n),
-      .rst_n_o(rst_sync_n)
-  );
+  // Synchronize the reset three times and vote, because one flipped
+  // synchronizer flop would otherwise reset the whole block
+  wire [2:0] rst_copy_n;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < 3; copy = copy + 1) begin : g_reset_sync
+      tk_reset_sync u_reset_sync (
+          .clk    (clk),
+          .rst_n_i(rst_n),
+          .rst_n_o(rst_copy_n[copy])
+      );
+    end
+  endgenerate
+
+  assign rst_sync_n = (rst_copy_n[0] & rst_copy_n[1]) | (rst_copy_n[0] & rst_copy_n[2]) |
+      (rst_copy_n[1] & rst_copy_n[2]);
 
   // Input conditioner
   tk_input_cond #(
@@ -485,42 +497,43 @@ module tk_top #(
       .N_ENG(N_ENG),
       .N_OUT(N_OUT)
   ) u_trigger (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .local_rst_i      (unit_rst[`TK_UNIT_TRIGGER]),
-      .settle_i         (unit_settle[`TK_UNIT_TRIGGER]),
-      .out_settle_i     (unit_settle[`TK_UNIT_EVT_OUT]),
-      .timebase_i       (timebase),
-      .busy_i           (busy_i),
-      .commit_inhibit_i (commit_inhibit),
-      .unit_inhibit_i   (front_inhibit),
-      .msg_room_i       (msg_room),
-      .evt_valid_i      (evt_valid),
-      .evt_t0_i         (evt_t0),
-      .evt_summary_i    (evt_summary),
-      .nn_valid_i       (nn_valid),
-      .nn_spikes_i      (nn_spikes),
-      .nn_flags_i       (nn_flags),
-      .presc_pass_i     (presc_pass),
-      .cfg_latency_i    (cfg_latency),
-      .cfg_window_i     (cfg_window),
-      .cfg_eng_enable_i (cfg_eng_enable),
-      .cfg_eng_require_i(cfg_eng_require),
-      .cfg_eng_forbid_i (cfg_eng_forbid),
-      .cfg_policy_i     (cfg_policy),
-      .cfg_deadtime_i   (cfg_deadtime),
-      .trigger_accept_o (trigger_accept_o),
-      .decide_stb_o     (decide_stb),
-      .decide_class_o   (decide_class),
-      .eng_fired_o      (eng_fired),
-      .eng_passed_o     (eng_passed),
-      .presc_step_o     (presc_step),
-      .acc_stb_o        (acc_stb),
-      .acc_summary_o    (acc_summary),
-      .acc_neural_o     (acc_neural),
-      .cycle_dead_o     (cycle_dead),
-      .in_flight_o      (events_in_flight),
-      .heartbeat_o      (heartbeat[`TK_UNIT_TRIGGER])
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .local_rst_i       (unit_rst[`TK_UNIT_TRIGGER]),
+      .settle_i          (unit_settle[`TK_UNIT_TRIGGER]),
+      .out_settle_i      (unit_settle[`TK_UNIT_EVT_OUT]),
+      .timebase_i        (timebase),
+      .busy_i            (busy_i),
+      .commit_inhibit_i  (commit_inhibit),
+      .unit_inhibit_i    (front_inhibit),
+      .msg_room_i        (msg_room),
+      .evt_valid_i       (evt_valid),
+      .evt_t0_i          (evt_t0),
+      .evt_summary_i     (evt_summary),
+      .nn_valid_i        (nn_valid),
+      .nn_spikes_i       (nn_spikes),
+      .nn_flags_i        (nn_flags),
+      .presc_pass_i      (presc_pass),
+      .cfg_latency_i     (cfg_latency),
+      .cfg_window_i      (cfg_window),
+      .cfg_eng_enable_i  (cfg_eng_enable),
+      .cfg_eng_require_i (cfg_eng_require),
+      .cfg_eng_forbid_i  (cfg_eng_forbid),
+      .cfg_policy_i      (cfg_policy),
+      .cfg_deadtime_i    (cfg_deadtime),
+      .trigger_accept_o  (trigger_accept_o),
+      .decide_stb_o      (decide_stb),
+      .decide_class_o    (decide_class),
+      .eng_fired_o       (eng_fired),
+      .eng_passed_o      (eng_passed),
+      .presc_step_o      (presc_step),
+      .acc_stb_o         (acc_stb),
+      .acc_summary_o     (acc_summary),
+      .acc_neural_o      (acc_neural),
+      .cycle_dead_o      (cycle_dead),
+      .in_flight_o       (events_in_flight),
+      .flight_ecc_fault_o(flight_ecc_fault),
+      .heartbeat_o       (heartbeat[`TK_UNIT_TRIGGER])
   );
 
   // Hardened counters and time tag
@@ -529,6 +542,7 @@ module tk_top #(
   ) u_counters (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
+      .local_rst_i           (unit_rst[`TK_UNIT_COUNT]),
       .pps_i                 (pps_i),
       .mission_time_i        (mission_time_i),
       .mission_time_valid_i  (mission_time_valid_i),
@@ -559,7 +573,8 @@ module tk_top #(
       .spike_overflow_count_o(spike_overflow_count),
       .pps_early_count_o     (pps_early_count),
       .pps_step_count_o      (pps_step_count),
-      .tmr_mismatch_count_o  (tmr_mismatch_count)
+      .tmr_mismatch_count_o  (tmr_mismatch_count),
+      .heartbeat_o           (heartbeat[`TK_UNIT_COUNT])
   );
 
   // Event output
@@ -589,32 +604,33 @@ module tk_top #(
 
   // Watchdog and fault manager
   tk_fault_mgr u_fault_mgr (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .heartbeat_i     (heartbeat),
-      .time_tag_i      (time_tag),
-      .cfg_timeout_i   (cfg_wd_timeout),
-      .cfg_limit_i     (cfg_wd_limit),
-      .cfg_window_i    (cfg_wd_window),
-      .irq_enable_i    (irq_enable),
-      .cfg_ecc_fault_i (cfg_ecc_fault),
-      .cfg_crc_fault_i (cfg_crc_fault),
-      .l1_ecc_fault_i  (l1_ecc_fault),
-      .l2_ecc_fault_i  (l2_ecc_fault),
-      .safe_mode_i     (safe_mode),
-      .pop_i           (fault_pop),
-      .unit_rst_o      (unit_rst),
-      .unit_settle_o   (unit_settle),
-      .front_inhibit_o (front_inhibit),
-      .safe_request_o  (safe_request),
-      .fault_valid_o   (fault_valid),
-      .fault_unit_o    (fault_unit),
-      .fault_cause_o   (fault_cause),
-      .fault_time_o    (fault_time),
-      .fault_level_o   (fault_level),
-      .fault_overflow_o(fault_overflow),
-      .reset_count_o   (wd_reset_count),
-      .fault_irq_o     (fault_irq_o)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .heartbeat_i       (heartbeat),
+      .time_tag_i        (time_tag),
+      .cfg_timeout_i     (cfg_wd_timeout),
+      .cfg_limit_i       (cfg_wd_limit),
+      .cfg_window_i      (cfg_wd_window),
+      .irq_enable_i      (irq_enable),
+      .cfg_ecc_fault_i   (cfg_ecc_fault),
+      .cfg_crc_fault_i   (cfg_crc_fault),
+      .l1_ecc_fault_i    (l1_ecc_fault),
+      .l2_ecc_fault_i    (l2_ecc_fault),
+      .flight_ecc_fault_i(flight_ecc_fault),
+      .safe_mode_i       (safe_mode),
+      .pop_i             (fault_pop),
+      .unit_rst_o        (unit_rst),
+      .unit_settle_o     (unit_settle),
+      .front_inhibit_o   (front_inhibit),
+      .safe_request_o    (safe_request),
+      .fault_valid_o     (fault_valid),
+      .fault_unit_o      (fault_unit),
+      .fault_cause_o     (fault_cause),
+      .fault_time_o      (fault_time),
+      .fault_level_o     (fault_level),
+      .fault_overflow_o  (fault_overflow),
+      .reset_count_o     (wd_reset_count),
+      .fault_irq_o       (fault_irq_o)
   );
 
   // Configuration and APB slave
