@@ -10,7 +10,7 @@ N_NPC = 8
 N_OUT = 16
 N_ENG = 16
 N_SPK = N_TILES + 10 * N_TOWERS
-N_UNITS = 10
+N_UNITS = 11
 CFG_WORDS = 448
 
 # Control, status and counters
