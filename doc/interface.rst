@@ -402,7 +402,7 @@ The decision takes exactly one of five classes, checked in this order:
 ================  ============================================================
 Class             When
 ================  ============================================================
-DEAD              cycle t0 + L is dead for the event (see deadtime)
+DEAD              cycle t0 + L is dead for the event (see deadtime), or its in-flight entry is uncorrectable
 NO_ENGINE         no engine fires
 PRESCALED         engines fire, but none passes its prescaler
 POLICY_VETO       an engine passes, and a degradation flag whose POLICY bit is set is set
