@@ -33,7 +33,7 @@ module tb_cfg;
   wire pready, pslverr;
 
   // Unit environment
-  reg [9:0] unit_rst = 0;
+  reg [`TK_N_UNITS-1:0] unit_rst = 0;
   reg window_busy = 0, in_flight = 0, mask_request = 0, safe_request = 0, flywheel = 0;
 
   // Hold a raised mask request until a copy step applies it, as the health monitor does
@@ -93,7 +93,7 @@ module tb_cfg;
   wire cfg_automask;
   wire [3:0] cfg_wd_limit;
   wire [23:0] cfg_wd_window;
-  wire [10*16-1:0] cfg_wd_timeout;
+  wire [`TK_N_UNITS*16-1:0] cfg_wd_timeout;
   wire [7:0] cfg_cal_low, cfg_cal_high;
   wire [5:0] cfg_opener;
   wire [N_ENG-1:0] cfg_eng_enable;
@@ -550,7 +550,7 @@ module tb_cfg;
     ok &= cfg_eng_enable == c1[15:0] && cfg_deadtime == c1[31:16];
     ok &= nn_hold == (!c0[16] || nn_hold_written);
     if (!ok) fail({where, ": global or per-mode field differs"});
-    for (int u = 0; u < 10; u++)
+    for (int u = 0; u < `TK_N_UNITS; u++)
       if (cfg_wd_timeout[16*u+:16] != active_img['hE0+u][15:0]) fail({where, ": WD_TIMEOUT"});
     for (int e = 0; e < N_ENG; e++) begin
       if (cfg_prescale[16*e+:16] != active_img['h60+8*m+e/2][16*(e%2)+:16])

@@ -24,7 +24,7 @@ function automatic bit [31:0] model_mask(int i);
   if (i == 'hC0) return 32'hFFFF_FFFF;
   if (i == 'hC1) return 32'h0000_0F0F;
   if (i >= 'hD0 && i < 'hE0) return 32'h0000_003F;
-  if (i >= 'hE0 && i < 'hEA) return 32'h0000_FFFF;
+  if (i >= 'hE0 && i < 'hEB) return 32'h0000_FFFF;
   if (i >= 'h100 && i < 'h1C0) return (i % 2 == 0) ? 32'h33FF_33FF : 32'hFFFF_003F;
   return 32'd0;
 endfunction
@@ -66,7 +66,7 @@ function automatic bit [31:0] model_default(int i);
   if (i >= 'hA0 && i < 'hC0) return (i % 2 == 0) ? 32'd64 : 32'h0203;
   if (i == 'hC0) return 32'd32;
   if (i == 'hC1) return 32'h0203;
-  if (i >= 'hE0 && i < 'hEA) return 32'd4096;
+  if (i >= 'hE0 && i < 'hEB) return 32'd4096;
   if (i >= 'h100 && i < 'h1C0)
     return (i % 2 == 0) ? 32'h0082_0082 : (32'd1 << (16 + ((i - 'h100) / 2) % 16));
   return 0;
@@ -93,7 +93,7 @@ function automatic bit model_in_range(int i, bit [31:0] img[WORDS]);
     default: ;
   endcase
   if (i >= 'hD0 && i < 'hE0) ok = w[5:0] <= 48;
-  if (i >= 'hE0 && i < 'hEA) ok = w[15:0] >= 64;
+  if (i >= 'hE0 && i < 'hEB) ok = w[15:0] >= 64;
   if (i >= 'h100 && i < 'h1C0 && i % 2 == 0)
     ok = w[3:0] != 0 && w[19:16] != 0 && w[13:12] != 3 && w[29:28] != 3;
   if (i >= 'h100 && i < 'h1C0 && i % 2 == 1) ok = w[5:0] <= 48;

@@ -46,7 +46,7 @@ function automatic bit [31:0] legalize(int i, bit [31:0] v);
     default: ;
   endcase
   if (i >= 'hD0 && i < 'hE0) v[5:0] = v[5:0] % 49;
-  if (i >= 'hE0 && i < 'hEA && v[15:0] < 64) v[15:0] = 64;
+  if (i >= 'hE0 && i < 'hEB && v[15:0] < 64) v[15:0] = 64;
   if (i >= 'h100 && i < 'h1C0 && i % 2 == 0) begin
     if (v[3:0] == 0) v[3:0] = 1;
     if (v[19:16] == 0) v[19:16] = 2;
@@ -241,7 +241,7 @@ task automatic test_errors();
       16'h130C,
       16'h1308,
       16'h13B0,
-      16'h13A8,
+      16'h13AC,
       16'h1700,
       16'h2000,
       16'hFFFC
