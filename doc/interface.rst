@@ -723,7 +723,7 @@ ID   Unit         What a local reset clears
 7    TRIGGER      Engines, prescale use, busy and the running accept deadtime; the in-flight events and their decision timer are kept and decided DEAD
 8    CFG          The APB slave and the CRC sweep; the active set and the commit engine are kept. PREADY stays low
 9    EVT_OUT      The message sequencer; the message queue and the output register are kept, so a cut message is closed and sent again
-10   COUNT        The PPS spacing measurement; every count, the time tag, the flywheel state and the pending mission time are kept. It inhibits no window, and its registers stay readable
+10   COUNT        The PPS spacing measurement; every count, the time tag, the flywheel state and the pending mission time are kept. It inhibits no window. Accesses to the counter and engine pages (0x0100 to 0x02FF) complete with PSLVERR during the reset
 ===  ===========  =============================================================
 
 While COUNT is in local reset, a PPS edge that arrives while the time tag

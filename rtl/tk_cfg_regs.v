@@ -358,7 +358,8 @@ module tk_cfg_regs #(
   // Pages of units in local reset
   assign unit_blocked_o = (page_link & unit_rst_i[`TK_UNIT_LINK]) |
                           ((page_masklog | page_health) & unit_rst_i[`TK_UNIT_HEALTH]) |
-                          (page_neural & (unit_rst_i[`TK_UNIT_L1] | unit_rst_i[`TK_UNIT_L2]));
+                          (page_neural & (unit_rst_i[`TK_UNIT_L1] | unit_rst_i[`TK_UNIT_L2])) |
+                          ((page_counters | page_engines) & unit_rst_i[`TK_UNIT_COUNT]);
 
   wire unused_ok = &{1'b0, unit_rst_i};
 

@@ -12,9 +12,14 @@ module tk_fault_watch_chk (
     input unit_settle_o
 );
 
-  // Check only after the first reset edge, because the power-up state is random
+  // Check only after two reset cycles in a row. The voted reset synchronizer
+  // starts from random flops, so a single low sample at power-up is no reset.
   logic reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  logic reset_last = 1'b0;
+  always @(posedge clk) begin
+    reset_last <= !rst_n;
+    if (!rst_n && reset_last) reset_seen <= 1'b1;
+  end
   wire live = rst_n && reset_seen;
 
   // Count silent running cycles, and reset and settle lengths

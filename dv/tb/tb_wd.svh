@@ -192,6 +192,13 @@ always @(negedge clk) begin
     end else begin
       tb_fail($sformatf("no stuck-state hook for unit %0d", wd_stuck_unit));
     end
+
+    // The triplet checkers see the forced copies change with no load, so
+    // assertions stay off for the next three edges
+`ifndef TB_SYSTF
+    $assertoff;
+`endif
+    force_hold = 3;
   end
 end
 
