@@ -24,7 +24,8 @@ module tk_input_cond #(
 );
 
   localparam N_RO = 2 * N_TILES;
-  localparam BEAT_W = 5;
+  localparam RING_W = 16;
+  localparam [RING_W-1:0] RING_FIRST = {{(RING_W - 1) {1'b0}}, 1'b1};
 
   // Synchronizers, cleared by the local reset as well
   wire sync_rst_n = rst_n & ~local_rst_i;
@@ -83,17 +84,34 @@ module tk_input_cond #(
   // Mark every tile unavailable from the first cycle of a local reset to the end of the settle time
   assign tile_unavail_o = unavail | {N_TILES{settle_i}};
 
-  // Heartbeat from a free-running counter
-  reg [BEAT_W-1:0] beat_reg;
-  reg heartbeat_reg;
+  // Step ring with one token, triplicated. A ring that has lost its token or gained a
+  // second keeps that fault, so the beat stops until the local reset reloads the ring.
+  wire [RING_W-1:0] ring;
+  wire [RING_W-1:0] ring_next = local_rst_i ? RING_FIRST : {ring[RING_W-2:0], ring[RING_W-1]};
+  wire unused_ring_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH      (RING_W),
+      .RESET_VALUE(RING_FIRST)
+  ) u_ring (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (ring_next),
+      .q_o       (ring),
+      .mismatch_o(unused_ring_mismatch)
+  );
+
+  wire ring_legal = (ring != {RING_W{1'b0}}) && ((ring & (ring - 1'b1)) == {RING_W{1'b0}});
+
+  // Beat when the token passes the last step
+  reg  heartbeat_reg;
 
   always @(posedge clk) begin
     if (~rst_n | local_rst_i) begin
-      beat_reg <= {BEAT_W{1'b0}};
       heartbeat_reg <= 1'b0;
     end else begin
-      beat_reg <= beat_reg + 1'b1;
-      heartbeat_reg <= &beat_reg;
+      heartbeat_reg <= ring[RING_W-1] & ring_legal;
     end
   end
 

@@ -14,7 +14,8 @@ module tk_input_cond_chk #(
     input [  N_TILES-1:0] tile_unavail_o,
     input [2*N_TILES-1:0] ro_pulse_o,
     input [2*N_TILES-1:0] ro_level_o,
-    input                 heartbeat_o
+    input                 heartbeat_o,
+    input                 ring_legal
 );
 
   localparam N_RO = 2 * N_TILES;
@@ -48,7 +49,7 @@ module tk_input_cond_chk #(
   always @(posedge clk) begin
     past_valid <= rst_n;
     // Count only running cycles, because no unit can beat while in reset
-    since_beat <= (!rst_n || heartbeat_o || local_rst_i) ? 0 : since_beat + 1;
+    since_beat <= (!rst_n || heartbeat_o || local_rst_i || !ring_legal) ? 0 : since_beat + 1;
     pulse_prev <= ro_pulse_o;
     level_prev <= ro_level_o;
     live_prev <= live_tile;
@@ -80,9 +81,11 @@ module tk_input_cond_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && local_rst_prev
       |-> (ro_pulse_o == '0 && tile_hit_o == '0 && ro_level_o == '0));
 
-  // Heartbeat at least once every 64 cycles
+  // Heartbeat at least once every 64 cycles while the step ring is legal, and never without it
   a_heartbeat :
   assert property (@(posedge clk) disable iff (!rst_n) since_beat < 64);
+  a_no_beat_illegal :
+  assert property (@(posedge clk) disable iff (!rst_n) !ring_legal |=> !heartbeat_o);
 
 endmodule
 

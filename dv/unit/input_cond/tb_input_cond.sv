@@ -96,6 +96,8 @@ module tb_input_cond;
   integer errors = 0;
   integer n_pulses = 0, n_hits = 0, n_and_hits = 0, n_or_hits = 0, n_single_hits = 0, n_lost = 0;
   integer last_hb = 0;
+  integer n_beats = 0;
+  bit beat_expected = 1'b1;
   integer n_local_resets = 0;
 
   task automatic model_clear();
@@ -188,7 +190,8 @@ module tb_input_cond;
               m_u | {N_TILES{settle}}
           );
       end
-      if (heartbeat || local_rst) last_hb = cur;
+      if (heartbeat || local_rst || !beat_expected) last_hb = cur;
+      if (heartbeat) n_beats++;
       if (cur - last_hb > 64 && !local_rst) begin
         errors++;
         $display("[%0d] heartbeat missing", cur);
@@ -445,6 +448,41 @@ module tb_input_cond;
     expect_true(hit_log[m2+1] == '0 && pulse_log[m2+1] == '0, "local reset clears pulses and hits");
     wait_cycles(3);
     expect_true(unavail_log[cur-1] == '0, "available after settle");
+
+    // Step ring without its token: the beat stops until the local reset
+    $display("[%0d] stuck step ring", cur);
+    beat_expected = 1'b0;
+    tick();
+    #1;
+    force dut.u_ring.copy0_reg = '0;
+    force dut.u_ring.copy1_reg = '0;
+    force dut.u_ring.copy2_reg = '0;
+    tick();
+    #1;
+    release dut.u_ring.copy0_reg;
+    release dut.u_ring.copy1_reg;
+    release dut.u_ring.copy2_reg;
+    tick();
+    m = n_beats;
+    for (i = 0; i < 300; i++) begin
+      readout <= {6{32'(rnd(32'hFFFF_FFFF))}};
+      tick();
+    end
+    expect_true(n_beats == m, "no beat while the ring has no token");
+    local_rst <= 1'b1;
+    settle <= 1'b1;
+    for (i = 0; i < `TK_LOCAL_RST_CYCLES; i++) tick();
+    local_rst <= 1'b0;
+    m = n_beats;
+    m2 = cur;
+    for (i = 0; i < `TK_SETTLE; i++) tick();
+    settle  <= 1'b0;
+    readout <= '0;
+    tick();
+    beat_expected = 1'b1;
+    expect_true(n_beats - m >= `TK_SETTLE / 16 - 1 && n_beats - m <= `TK_SETTLE / 16, $sformatf(
+                "%0d beats in %0d cycles after the local reset", n_beats - m, cur - m2));
+    wait_cycles(10);
 
     // Seeded random traffic with configuration changes between bursts
     $display("[%0d] random traffic", cur);

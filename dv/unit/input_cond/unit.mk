@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 
 TESTS += input_cond
 
-INPUT_COND_RTL := rtl/tk_input_cond.v rtl/tk_ro_filter.v rtl/tk_ab_merge.v rtl/tk_sync_2ff.v
+INPUT_COND_RTL := rtl/tk_input_cond.v rtl/tk_ro_filter.v rtl/tk_ab_merge.v rtl/tk_sync_2ff.v rtl/tk_tmr_reg.v
 INPUT_COND_TB := dv/unit/input_cond/tb_input_cond.sv dv/checkers/tk_input_cond_chk.sv dv/checkers/tk_sync_2ff_chk.sv
 INPUT_COND_SEED ?= 1
 
