@@ -46,16 +46,30 @@ module tk_link_rx (
 
   wire clear = ~rst_n | local_rst_i;
 
-  // Byte-slot counter and heartbeat
-  reg [SLOT_W-1:0] slot_reg;
+  // Byte-slot counter, triplicated because every receiver must stay in step with the others
+  // for the group heartbeat. The voted value keeps the register name.
+  wire [SLOT_W-1:0] slot_reg;
+  wire [SLOT_W-1:0] slot_next = local_rst_i ? {SLOT_W{1'b0}} : slot_reg + 1'b1;
+  wire unused_slot_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(SLOT_W)
+  ) u_slot (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (slot_next),
+      .q_o       (slot_reg),
+      .mismatch_o(unused_slot_mismatch)
+  );
+
+  // Beat once per frame period
   reg heartbeat_reg;
 
   always @(posedge clk) begin
     if (clear) begin
-      slot_reg <= {SLOT_W{1'b0}};
       heartbeat_reg <= 1'b0;
     end else begin
-      slot_reg <= slot_reg + 1'b1;
       heartbeat_reg <= (slot_reg == SLOT_LAST[SLOT_W-1:0]);
     end
   end

@@ -57,6 +57,33 @@ module tb_link_rx;
 
   always #5 clk = ~clk;
 
+  // A second receiver on the same link, to form the group heartbeat as the top level does
+  wire peer_heartbeat;
+  wire group_heartbeat = heartbeat & peer_heartbeat;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tk_link_rx peer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .local_rst_i  (local_rst),
+      .settle_i     (settle),
+      .link_data_i  (link_data),
+      .frame_stb_o  (),
+      .tower_known_o(),
+      .tkr_x_o      (),
+      .tkr_y_o      (),
+      .cal_lo_o     (),
+      .cal_hi_o     (),
+      .fe_flags_o   (),
+      .locked_o     (),
+      .crc_errors_o (),
+      .sync_errors_o(),
+      .seq_errors_o (),
+      .lock_losses_o(),
+      .heartbeat_o  (peer_heartbeat)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Seeded generator
   reg [63:0] rng_state;
   function automatic [31:0] rnd(input integer bound);
@@ -115,6 +142,10 @@ module tb_link_rx;
   integer n_sync = 0, n_crc = 0, n_seq = 0, n_loss = 0;
   integer last_lock_frame = -1;
   integer last_hb = -1;
+  integer n_beats = 0;
+  integer n_group_beats = 0;
+  bit compare_off = 1'b0;
+  reg [2:0] stuck_slot;
   bit lr_seen_since_hb = 0;
 
   task automatic model_clear();
@@ -236,7 +267,9 @@ module tb_link_rx;
       known_log[cyc] = tower_known;
       locked_log[cyc] = locked;
       flags_log[cyc] = fe_flags;
-      if (cyc > 0) begin
+      if (group_heartbeat) n_group_beats++;
+      if (heartbeat) n_beats++;
+      if (cyc > 0 && !compare_off) begin
         if ({frame_stb, tower_known, tkr_x, tkr_y, cal_lo, cal_hi, fe_flags, locked} !==
             {m_stb, m_known, m_x, m_y, m_lo, m_hi, m_flags, m_locked} ||
             {crc_errors, sync_errors, seq_errors, lock_losses} !== {m_crc_err, m_sync_err, m_seq_err, m_losses}) begin
@@ -273,7 +306,10 @@ module tb_link_rx;
         end
       end
       // Heartbeat every 8 cycles, in step after each reset
-      if (heartbeat) begin
+      if (compare_off) begin
+        last_hb = cyc;
+        lr_seen_since_hb = 1;
+      end else if (heartbeat) begin
         if (last_hb >= 0 && !lr_seen_since_hb && cyc - last_hb != 8) begin
           errors++;
           $display("[%0d] heartbeat spacing %0d", cyc, cyc - last_hb);
@@ -551,6 +587,38 @@ module tb_link_rx;
       end else send_good();
     end
     silence(40);
+
+    // One receiver pushed out of step: it still beats, but the group never does until the
+    // local reset of the group. The model is left behind from here on.
+    $display("[%0d] slot counter out of step", cyc);
+    repeat (4) send_good();
+    i = n_group_beats;
+    repeat (4) send_good();
+    expect_true(n_group_beats - i == 4, "group beats once a frame while in step");
+    compare_off = 1'b1;
+    $assertoff;
+    #1;
+    stuck_slot = dut.slot_reg ^ 3'd4;
+    force dut.u_slot.copy0_reg = stuck_slot;
+    force dut.u_slot.copy1_reg = stuck_slot;
+    force dut.u_slot.copy2_reg = stuck_slot;
+    tick();
+    #1;
+    release dut.u_slot.copy0_reg;
+    release dut.u_slot.copy1_reg;
+    release dut.u_slot.copy2_reg;
+    repeat (2) send_good();
+    $asserton;
+    i = n_group_beats;
+    j = n_beats;
+    repeat (40) send_good();
+    expect_true(n_group_beats == i, "no group beat while a receiver is out of step");
+    expect_true(n_beats - j >= 39, "the receiver out of step still beats on its own");
+    start_local_reset();
+    repeat (3) send_good();
+    i = n_group_beats;
+    repeat (40) send_good();
+    expect_true(n_group_beats - i == 40, "group beats once a frame after the local reset");
 
     $display(
         "[%0d] coverage: locks %0d, known frames %0d, FE_ERROR %0d, forced by settle %0d, reset strobes %0d",

@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 
 TESTS += link_rx
 
-LINK_RX_RTL := rtl/tk_link_rx.v rtl/tk_crc8.v
+LINK_RX_RTL := rtl/tk_link_rx.v rtl/tk_crc8.v rtl/tk_tmr_reg.v
 LINK_RX_TB := dv/unit/link_rx/tb_link_rx.sv dv/checkers/tk_link_rx_chk.sv
 LINK_RX_SEED ?= 1
 
