@@ -85,23 +85,30 @@ module tk_health_mon #(
   // Monitor reset: global, or the local reset from the watchdog
   wire hm_rst = !rst_n || local_rst_i;
 
-  // Sweep phase pipeline, phase_reg is the cycle's time base modulo 256
-  reg [IDX_W-1:0] read_idx_reg;
-  reg [IDX_W-1:0] phase_reg;
-  wire [IDX_W-1:0] read_idx_next = timebase_i[IDX_W-1:0] + 8'd2;
+  // Sweep pointer and its phase, triplicated. The pointer runs on its own and is loaded from
+  // the time base only by a reset, so a pointer that has left step with the time base stops the
+  // heartbeat until the local reset. The phase is the cycle's time base modulo 256.
+  wire [2*IDX_W-1:0] sweep;
+  wire [IDX_W-1:0] read_idx = sweep[IDX_W+:IDX_W];
+  wire [IDX_W-1:0] sweep_phase = sweep[0+:IDX_W];
+  wire [IDX_W-1:0] read_idx_next = local_rst_i ? timebase_i[IDX_W-1:0] + 8'd2 : read_idx + 8'd1;
+  wire sweep_in_step = read_idx == timebase_i[IDX_W-1:0] + 8'd1;
+  wire unused_sweep_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_idx_reg <= 8'd1;
-      phase_reg <= 8'd0;
-    end else begin
-      read_idx_reg <= read_idx_next;
-      phase_reg <= read_idx_reg;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH      (2 * IDX_W),
+      .RESET_VALUE({8'd1, 8'd0})
+  ) u_sweep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({read_idx_next, read_idx}),
+      .q_o       (sweep),
+      .mismatch_o(unused_sweep_mismatch)
+  );
 
-  wire sweep_slot = read_idx_reg < N_RO_IDX;
-  wire sweep_end = phase_reg == PHASE_LAST;
+  wire sweep_slot = read_idx < N_RO_IDX;
+  wire sweep_end = sweep_phase == PHASE_LAST;
 
   // Count cycles since the end of the last reset
   reg [INIT_W-1:0] init_count_reg;
@@ -147,7 +154,7 @@ module tk_health_mon #(
 
   // RAM read port: the sweep in its slots, register reads in the spare ones
   wire ram_rd_en = (sweep_slot && !hm_rst) || (hm_issue && hm_in_range);
-  wire [AW-1:0] ram_rd_addr = sweep_slot ? read_idx_reg[AW-1:0] : rate_rd_addr_i[AW-1:0];
+  wire [AW-1:0] ram_rd_addr = sweep_slot ? read_idx[AW-1:0] : rate_rd_addr_i[AW-1:0];
   wire [WORD_W-1:0] ram_rd_data;
   reg ram_rd_pending_reg;
   reg [WORD_W-1:0] ram_q_reg;
@@ -200,7 +207,8 @@ module tk_health_mon #(
   reg [N_RO-1:0] hot_reg;
   reg [N_RO-1:0] dead_reg;
   reg [N_RO-1:0] stuck_reg;
-  reg [N_RO-1:0] staged_reg;
+  wire [N_RO-1:0] staged_reg;
+  wire [N_RO-1:0] staged_next;
 
   // Classification stage signals, declared here for the flag update
   reg class_valid_reg;
@@ -213,7 +221,7 @@ module tk_health_mon #(
   genvar r;
   generate
     for (r = 0; r < N_RO; r = r + 1) begin : g_ro
-      wire visit = visit_reg && (phase_reg == r);
+      wire visit = visit_reg && (sweep_phase == r);
       wire update = class_valid_reg && (class_idx_reg == r);
       wire [PRE_W-1:0] pre_inc = (pre_count_reg[r] == PRE_MAX) ? PRE_MAX : pre_count_reg[r] + 8'd1;
 
@@ -247,15 +255,23 @@ module tk_health_mon #(
       end
 
       // Staged mask survives a local reset, like the active auto-mask
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          staged_reg[r] <= 1'b0;
-        end else if (update && !local_rst_i) begin
-          staged_reg[r] <= staged_new;
-        end
-      end
+      assign staged_next[r] = (update && !local_rst_i) ? staged_new : staged_reg[r];
     end
   endgenerate
+
+  // Triplicate the staged mask, because an upset in it would request a mask update
+  wire unused_staged_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(N_RO)
+  ) u_staged (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (staged_next),
+      .q_o       (staged_reg),
+      .mismatch_o(unused_staged_mismatch)
+  );
 
   // Select the visited readout
   reg [PRE_W-1:0] visit_pre;
@@ -274,7 +290,7 @@ module tk_health_mon #(
     visit_staged = 1'b0;
     visit_override = {`TK_OVR_W{1'b0}};
     for (i = 0; i < N_RO; i = i + 1) begin
-      if (phase_reg == i[IDX_W-1:0]) begin
+      if (sweep_phase == i[IDX_W-1:0]) begin
         visit_pre = visit_pre | pre_count_reg[i];
         visit_all_high = visit_all_high | all_high_reg[i];
         visit_hot = visit_hot | hot_reg[i];
@@ -309,7 +325,7 @@ module tk_health_mon #(
 
   always @(posedge clk) begin
     if (visit_reg) begin
-      add_idx_reg <= phase_reg;
+      add_idx_reg <= sweep_phase;
       add_fresh_reg <= init_visit;
       add_pre_reg <= visit_pre;
       add_all_high_reg <= visit_all_high;
@@ -446,21 +462,37 @@ module tk_health_mon #(
       .mismatch_o(unused_automask_mismatch)
   );
 
-  // Request a mask update at a sweep end while staged and active differ
-  reg  mask_request_reg;
+  // Request a mask update at a sweep end while staged and active differ. The request is
+  // triplicated because an upset would start a commit sequence.
+  wire mask_request;
   wire mask_differs = |(staged_reg ^ automask);
+  reg  mask_request_next;
+  wire unused_request_mismatch;
 
-  always @(posedge clk) begin
+  always @* begin
     if (hm_rst) begin
-      mask_request_reg <= 1'b0;
+      mask_request_next = 1'b0;
     end else if (sweep_end) begin
-      mask_request_reg <= mask_differs && !mask_apply_i;
+      mask_request_next = mask_differs && !mask_apply_i;
     end else if (mask_apply_i) begin
-      mask_request_reg <= 1'b0;
+      mask_request_next = 1'b0;
+    end else begin
+      mask_request_next = mask_request;
     end
   end
 
-  assign mask_request_o = mask_request_reg;
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_mask_request (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (mask_request_next),
+      .q_o       (mask_request),
+      .mismatch_o(unused_request_mismatch)
+  );
+
+  assign mask_request_o = mask_request;
 
   // Effective mask with the ground override
   generate
@@ -536,14 +568,14 @@ module tk_health_mon #(
   assign masklog_level_o = log_level;
   assign masklog_overflow_o = log_overflow_reg;
 
-  // Beat every 32 cycles from the sweep phase
+  // Beat every 32 cycles while the sweep is in step
   reg heartbeat_reg;
 
   always @(posedge clk) begin
     if (hm_rst) begin
       heartbeat_reg <= 1'b0;
     end else begin
-      heartbeat_reg <= phase_reg[4:0] == 5'd0;
+      heartbeat_reg <= (sweep_phase[4:0] == 5'd0) && sweep_in_step;
     end
   end
 

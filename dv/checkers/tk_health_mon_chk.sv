@@ -28,7 +28,8 @@ module tk_health_mon_chk #(
     input [`TK_OVR_W-1:0] class_override_reg,
     input masklog_valid_o,
     input [5:0] masklog_level_o,
-    input heartbeat_o
+    input heartbeat_o,
+    input sweep_in_step
 );
 
   reg past_valid;
@@ -100,11 +101,13 @@ module tk_health_mon_chk #(
   assert property (@(posedge clk) rst_n && class_valid_reg |-> int'(class_idx_reg) < N_RO)
   else $error("%m: visit of a readout that does not exist");
 
-  // Follow the time base
+  // Follow the time base while the sweep is in step
   a_phase :
   assert property (@(posedge clk) past_valid && $past(
       rst_n
-  ) && rst_n |-> phase_reg == timebase_i[7:0])
+  ) && rst_n && $past(
+      sweep_in_step
+  ) |-> phase_reg == timebase_i[7:0])
   else $error("%m: sweep phase differs from the time base");
 
   a_log_flags :
@@ -120,6 +123,11 @@ module tk_health_mon_chk #(
   a_heartbeat :
   assert property (@(posedge clk) rst_n |-> beat_gap <= 64)
   else $error("%m: no heartbeat for 64 cycles");
+
+  // Never beat with the sweep out of step
+  a_no_beat_out_of_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !sweep_in_step |=> !heartbeat_o)
+  else $error("%m: heartbeat with the sweep out of step");
 
 endmodule
 
@@ -141,11 +149,12 @@ bind tk_health_mon tk_health_mon_chk #(
     .sweep_slot        (sweep_slot),
     .hm_issue          (hm_issue),
     .sweep_end         (sweep_end),
-    .phase_reg         (phase_reg),
+    .phase_reg         (sweep_phase),
     .class_valid_reg   (class_valid_reg),
     .class_idx_reg     (class_idx_reg),
     .class_override_reg(class_override_reg),
     .masklog_valid_o   (masklog_valid_o),
     .masklog_level_o   (masklog_level_o),
-    .heartbeat_o       (heartbeat_o)
+    .heartbeat_o       (heartbeat_o),
+    .sweep_in_step     (sweep_in_step)
 );

@@ -168,6 +168,8 @@ module tk_health_mon_tb;
   bit read_done;
   bit read_enable = 1;
   int beat_gap;
+  int beats_seen = 0;
+  bit checks_off = 0;
   int read_wait;
   int reads_checked;
   int log_entries_checked;
@@ -473,9 +475,12 @@ module tk_health_mon_tb;
     masklog_pop = ($urandom % 1000) < pop_permille;
     drive_read();
     #1;
-    check_outputs();
-    check_read();
-    check_heartbeat();
+    if (heartbeat) beats_seen++;
+    if (!checks_off) begin
+      check_outputs();
+      check_read();
+      check_heartbeat();
+    end
   endtask
 
   // The sweep beats at least every 64 cycles outside reset
@@ -661,11 +666,40 @@ module tk_health_mon_tb;
       run(WINDOW_CYCLES / 2 + ($urandom % WINDOW_CYCLES));
     end
 
-    $display("phase 8: global reset in mid-traffic");
+    $display("phase 8: sweep pointer out of step until the local reset");
+    read_enable = 0;
+    while (read_busy) step();
+    begin
+      logic [15:0] stuck_sweep;
+      int beats_before;
+      checks_off = 1;
+      $assertoff;
+      stuck_sweep = u_dut.sweep ^ 16'h8080;
+      u_dut.u_sweep.copy0_reg = stuck_sweep;
+      u_dut.u_sweep.copy1_reg = stuck_sweep;
+      u_dut.u_sweep.copy2_reg = stuck_sweep;
+      beats_before = beats_seen;
+      run(3 * SWEEP);
+      if (beats_seen != beats_before) fail("heartbeat while the sweep is out of step");
+      else $display("  ok: no heartbeat for %0d cycles", 3 * SWEEP);
+      local_rst = 1'b1;
+      run(16);
+      local_rst = 1'b0;
+      beats_before = beats_seen;
+      run(SWEEP);
+      if (!u_dut.sweep_in_step || beats_seen - beats_before != SWEEP / 32)
+        fail($sformatf("%0d beats in a sweep after the local reset", beats_seen - beats_before));
+      else $display("  ok: in step and beating after the local reset");
+    end
+
+    $display("phase 9: global reset in mid-traffic");
     rst_n = 1'b0;
     run(5);
     rst_n = 1'b1;
     cycle = 0;
+    $asserton;
+    checks_off = 0;
+    read_enable = 1;
     run(2 * WINDOW_CYCLES);
 
     $display("checked %0d reads, %0d popped log entries, %0d upsets, %0d cycles", reads_checked,
