@@ -114,10 +114,10 @@ module tk_health_mon_chk #(
   assert property (@(posedge clk) rst_n && !local_rst_i |-> masklog_valid_o == (masklog_level_o != 0))
   else $error("%m: masklog_valid_o disagrees with the level");
 
-  // Beat at least every 64 cycles outside reset
+  // Beat at least every 64 cycles outside reset while the sweep is in step
   int beat_gap;
   always @(posedge clk) begin
-    if (!rst_n || local_rst_i || heartbeat_o) beat_gap <= 0;
+    if (!rst_n || local_rst_i || heartbeat_o || !sweep_in_step) beat_gap <= 0;
     else beat_gap <= beat_gap + 1;
   end
   a_heartbeat :
