@@ -63,18 +63,20 @@ module tk_coinc #(
   // Clear the delay lines and stretchers on a flush or a local reset
   wire clear = flush_i | local_rst_i;
 
-  // Run the free-running stamp and heartbeat counter
-  reg [`TK_DELAY_W-1:0] stamp_reg;
+  // Run the free-running stamp, triplicated because the tower delays and the heartbeat follow it
+  wire [`TK_DELAY_W-1:0] stamp;
+  wire unused_stamp_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stamp_reg <= {`TK_DELAY_W{1'b0}};
-    end else begin
-      stamp_reg <= stamp_reg + 1'b1;
-    end
-  end
-
-  assign heartbeat_o = (stamp_reg == {`TK_DELAY_W{1'b1}});
+  tk_tmr_reg #(
+      .WIDTH(`TK_DELAY_W)
+  ) u_stamp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (stamp + 1'b1),
+      .q_o       (stamp),
+      .mismatch_o(unused_stamp_mismatch)
+  );
 
   // Delay each tile hit with its unavailable flag
   wire [N_TILES-1:0] tile_delayed;
@@ -119,7 +121,7 @@ module tk_coinc #(
           .rst_n(rst_n),
           .clear_i(clear),
           .delay_i(cfg_tower_delay_i[tw*`TK_DELAY_W+:`TK_DELAY_W]),
-          .stamp_i(stamp_reg),
+          .stamp_i(stamp),
           .state_i({
             cal_high_flag,
             cal_low_flag,
@@ -247,12 +249,15 @@ module tk_coinc #(
       .cond_o            (cond)
   );
 
-  // Run the window, which only the global reset clears so that an open window survives a local reset
+  // Run the window, which a local reset clears only from an illegal state, so that an open
+  // window survives it
   wire in_reset = local_rst_i | settle_i;
+  wire window_legal;
 
   tk_trig_window u_window (
       .clk          (clk),
       .rst_n        (rst_n),
+      .local_rst_i  (local_rst_i),
       .open_rise_i  (open_rise),
       .cond_i       (cond),
       .flywheel_i   (flywheel_i),
@@ -263,7 +268,21 @@ module tk_coinc #(
       .evt_valid_o  (evt_valid_o),
       .evt_t0_o     (evt_t0_o),
       .evt_summary_o(evt_summary_o),
-      .window_busy_o(window_busy_o)
+      .window_busy_o(window_busy_o),
+      .state_legal_o(window_legal)
   );
+
+  // Beat every 16 stamp steps while the window control is legal
+  reg heartbeat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || local_rst_i) begin
+      heartbeat_reg <= 1'b0;
+    end else begin
+      heartbeat_reg <= (stamp[3:0] == 4'hF) && window_legal;
+    end
+  end
+
+  assign heartbeat_o = heartbeat_reg;
 
 endmodule

@@ -5,6 +5,7 @@
 module tk_trig_window (
     input                               clk,
     input                               rst_n,
+    input                               local_rst_i,
     input                               open_rise_i,
     input      [`TK_SUM_UNKNOWN_VETO:0] cond_i,
     input                               flywheel_i,
@@ -12,10 +13,11 @@ module tk_trig_window (
     input                               inhibit_i,
     input      [    `TK_TIMEBASE_W-1:0] timebase_i,
     input      [         `TK_WIN_W-1:0] cfg_window_i,
-    output reg                          evt_valid_o,
+    output                              evt_valid_o,
     output reg [    `TK_TIMEBASE_W-1:0] evt_t0_o,
     output reg [      `TK_FE_SUM_W-1:0] evt_summary_o,
-    output                              window_busy_o
+    output                              window_busy_o,
+    output                              state_legal_o
 );
 
   localparam CNT_W = `TK_WIN_W - 1;
@@ -26,27 +28,50 @@ module tk_trig_window (
   wire [`TK_WIN_W-1:0] window_last = window_len - 1'b1;
   wire window_single = (window_last == {`TK_WIN_W{1'b0}});
 
+  // Window control: the count of cycles left and the re-arm flag, triplicated. The re-arm
+  // cycle always has a zero count, and any other pairing is held until a reset clears it.
+  wire [CNT_W:0] control;
+  wire rearm = control[CNT_W];
+  wire [CNT_W-1:0] left = control[CNT_W-1:0];
+  wire legal = ~rearm | (left == {CNT_W{1'b0}});
+
   // Open on an enabled rise while idle and not inhibited
-  reg [CNT_W-1:0] left_reg;
-  wire in_window = (left_reg != {CNT_W{1'b0}});
-  wire open_now = open_rise_i & ~in_window & ~evt_valid_o & ~inhibit_i;
+  wire in_window = legal & (left != {CNT_W{1'b0}});
+  wire open_now = legal & open_rise_i & ~in_window & ~rearm & ~inhibit_i;
   wire active = open_now | in_window;
 
   // Count the rest of the window and mark the re-arm cycle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      left_reg <= {CNT_W{1'b0}};
-      evt_valid_o <= 1'b0;
+  reg [CNT_W:0] control_next;
+
+  always @* begin
+    control_next = control;
+    if (!legal) begin
+      if (local_rst_i) begin
+        control_next = {(CNT_W + 1) {1'b0}};
+      end
     end else begin
       if (open_now) begin
-        left_reg <= window_last[CNT_W-1:0];
+        control_next[CNT_W-1:0] = window_last[CNT_W-1:0];
       end else if (in_window) begin
-        left_reg <= left_reg - 1'b1;
+        control_next[CNT_W-1:0] = left - 1'b1;
       end
-      evt_valid_o <= (open_now & window_single) |
-          (in_window & (left_reg == {{(CNT_W - 1) {1'b0}}, 1'b1}));
+      control_next[CNT_W] = (open_now & window_single) |
+          (in_window & (left == {{(CNT_W - 1) {1'b0}}, 1'b1}));
     end
   end
+
+  wire unused_control_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(CNT_W + 1)
+  ) u_control (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (control_next),
+      .q_o       (control),
+      .mismatch_o(unused_control_mismatch)
+  );
 
   // Gather the summary of this cycle
   reg [`TK_FE_SUM_W-1:0] cycle_summary;
@@ -75,6 +100,8 @@ module tk_trig_window (
     end
   end
 
+  assign evt_valid_o   = rearm & legal;
   assign window_busy_o = active | evt_valid_o;
+  assign state_legal_o = legal;
 
 endmodule

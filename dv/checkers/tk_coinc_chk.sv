@@ -18,6 +18,7 @@ module tk_coinc_chk #(
     input [`TK_TIMEBASE_W-1:0] evt_t0_o,
     input                      window_busy_o,
     input                      heartbeat_o,
+    input                      window_legal,
     input                      open_now,
     input                      in_window,
     input [     `TK_WIN_W-1:0] window_len,
@@ -27,7 +28,7 @@ module tk_coinc_chk #(
   // Count cycles since the last heartbeat
   reg [7:0] quiet_reg;
   always @(posedge clk) begin
-    if (!rst_n || heartbeat_o) quiet_reg <= 8'd0;
+    if (!rst_n || heartbeat_o || !window_legal || local_rst_i) quiet_reg <= 8'd0;
     else if (quiet_reg != 8'hFF) quiet_reg <= quiet_reg + 8'd1;
   end
 
@@ -41,9 +42,11 @@ module tk_coinc_chk #(
   end
   wire timebase_steps = timebase_steady_reg & (timebase_i == last_timebase_reg + 1'b1);
 
-  // Heartbeat at least once every 64 cycles
+  // Heartbeat at least once every 64 cycles while the window control is legal, and never without it
   a_heartbeat :
   assert property (@(posedge clk) disable iff (!rst_n) quiet_reg < 8'd64);
+  a_no_beat_illegal :
+  assert property (@(posedge clk) disable iff (!rst_n) !window_legal |=> !heartbeat_o);
 
   // A window opens only when idle, re-armed and not inhibited
   a_open_inhibit :
@@ -93,6 +96,7 @@ bind tk_coinc tk_coinc_chk #(
     .evt_t0_o        (evt_t0_o),
     .window_busy_o   (window_busy_o),
     .heartbeat_o     (heartbeat_o),
+    .window_legal    (window_legal),
     .open_now        (u_window.open_now),
     .in_window       (u_window.in_window),
     .window_len      (u_window.window_len),

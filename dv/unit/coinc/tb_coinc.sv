@@ -652,6 +652,9 @@ module tb_coinc;
   endfunction
 
   // Settle until every line and window is idle
+  int beats;
+  always @(posedge clk) if (heartbeat) beats++;
+
   task automatic idle(int count);
     steps(count);
     while (window_busy) step();

@@ -505,6 +505,37 @@
     commit_end();
   endtask
 
+  // Window control deposited in an illegal state: no window, no beat until the local reset
+  task automatic test_stuck_window();
+    int start;
+    int beats_before;
+    $display("%s: window control stuck", test_name);
+    idle(10);
+    dut.u_window.u_control.copy0_reg = {1'b1, 5'd1};
+    dut.u_window.u_control.copy1_reg = {1'b1, 5'd1};
+    dut.u_window.u_control.copy2_reg = {1'b1, 5'd1};
+    step();
+    beats_before = beats;
+    steps(200);
+    expect_true(beats == beats_before, $sformatf("%0d beats with the window control illegal",
+                                                 beats - beats_before));
+    expect_true(!evt_valid && !window_busy, "illegal window control reads idle");
+    s_local_rst = 1;
+    s_settle = 1;
+    steps(16);
+    s_local_rst = 0;
+    beats_before = beats;
+    steps(128);
+    s_settle = 0;
+    expect_true(beats - beats_before >= 7, $sformatf("%0d beats while settling",
+                                                     beats - beats_before));
+    idle(40);
+    start = cycle;
+    hit_tile(11);
+    idle(40);
+    expect_one_event(start, start + 3, "window after the local reset");
+  endtask
+
   task automatic run_directed();
     test_tile_delays();
     test_tower_delays();
@@ -515,5 +546,6 @@
     test_inhibit();
     test_flush();
     test_local_reset();
+    test_stuck_window();
     test_pattern();
   endtask

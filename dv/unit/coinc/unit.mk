@@ -8,7 +8,7 @@ TESTS += coinc_directed coinc_random
 COINC_DIR := dv/unit/coinc
 COINC_FIFO ?= rtl/tk_fifo.v
 COINC_RTL := rtl/tk_coinc.v rtl/tk_coinc_cond.v rtl/tk_trig_window.v rtl/tk_tile_delay.v \
-	rtl/tk_tower_delay.v rtl/tk_stretch.v $(COINC_FIFO)
+	rtl/tk_tower_delay.v rtl/tk_stretch.v rtl/tk_tmr_reg.v $(COINC_FIFO)
 COINC_CHK := dv/checkers/tk_coinc_chk.sv dv/checkers/tk_tower_delay_chk.sv dv/checkers/tk_stretch_chk.sv
 COINC_TB := $(COINC_DIR)/tb_coinc.sv
 COINC_TB_INC := $(COINC_DIR)/tb_coinc_directed.svh $(COINC_DIR)/tb_coinc_random.svh
