@@ -70,19 +70,32 @@ module tk_neuron_bank #(
 
   reg [DW-1:0] data_reg;
   reg single_reg;
-  reg double_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       data_reg   <= {DW{1'b0}};
       single_reg <= 1'b0;
-      double_reg <= 1'b0;
     end else begin
       data_reg   <= dec_data;
       single_reg <= dec_single && !init_i;
-      double_reg <= dec_double && !init_i;
     end
   end
+
+  // Triplicate the uncorrectable flag, the row marks and the mark pulse, because an upset in
+  // any of them would log a false WEIGHT_ECC or leave the row marked until the host rewrites it
+  wire double_reg;
+  wire unused_double_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_double (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (dec_double && !init_i),
+      .q_o       (double_reg),
+      .mismatch_o(unused_double_mismatch)
+  );
 
   // Re-encode the corrected row for write-back
   wire [CODE_W-1:0] fixed_code;
@@ -103,27 +116,38 @@ module tk_neuron_bank #(
   );
 
   // Uncorrectable row marks
-  reg [`TK_BANK_ROWS-1:0] mark_reg;
+  wire [`TK_BANK_ROWS-1:0] mark_reg;
+  reg  [`TK_BANK_ROWS-1:0] mark_next;
   localparam [`TK_TICK_W:0] ROWS_USED = N_ROWS;
   wire dec_row_used = ({1'b0, dec_slot_i} < ROWS_USED);
   wire row_marked = mark_reg[dec_slot_i];
   wire mark_set = double_reg && dec_row_used && !row_marked;
+  wire unused_mark_mismatch;
 
   integer r;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mark_reg <= {`TK_BANK_ROWS{1'b0}};
-    end else begin
-      for (r = 0; r < `TK_BANK_ROWS; r = r + 1) begin
-        if (host_go_i && slot_next_i == r[SW-1:0]) begin
-          mark_reg[r] <= 1'b0;
-        end else if (mark_set && dec_slot_i == r[SW-1:0]) begin
-          mark_reg[r] <= 1'b1;
-        end
+  always @* begin
+    for (r = 0; r < `TK_BANK_ROWS; r = r + 1) begin
+      if (host_go_i && slot_next_i == r[SW-1:0]) begin
+        mark_next[r] = 1'b0;
+      end else if (mark_set && dec_slot_i == r[SW-1:0]) begin
+        mark_next[r] = 1'b1;
+      end else begin
+        mark_next[r] = mark_reg[r];
       end
     end
   end
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_BANK_ROWS)
+  ) u_mark (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (mark_next),
+      .q_o       (mark_reg),
+      .mismatch_o(unused_mark_mismatch)
+  );
 
   // Hold one corrected row for its slot in the next tick, unless the row is marked
   reg scrub_valid_reg;
@@ -169,18 +193,28 @@ module tk_neuron_bank #(
   end
 
   // Event pulses for the counters
-  reg corrected_reg;
-  reg new_mark_reg;
+  reg  corrected_reg;
+  wire new_mark_reg;
+  wire unused_new_mark_mismatch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       corrected_reg <= 1'b0;
-      new_mark_reg  <= 1'b0;
     end else begin
       corrected_reg <= scrub_load;
-      new_mark_reg  <= mark_set;
     end
   end
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_new_mark (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (mark_set),
+      .q_o       (new_mark_reg),
+      .mismatch_o(unused_new_mark_mismatch)
+  );
 
   // The stored word leaves its top bit zero
   wire unused_top = ram_rdata[`TK_ROW_W-1];

@@ -56,28 +56,42 @@ module tk_neuron_l1 #(
   localparam [SW-1:0] PHASE_FIRST_DEC = 3;
   localparam [SW-1:0] PHASE_FLAGS_COPY = 1;
 
-  // Derive the phase of the current cycle from the time base
-  reg [SW-1:0] phase_reg;
+  // Tick sequencer, triplicated. It runs on its own and is loaded from the time base only by a
+  // local reset, so a sequencer that has left step with the time base stops the heartbeat and
+  // marks its ticks held until the watchdog resets the unit.
+  wire [SW-1:0] phase;
+  wire [SW-1:0] phase_next = local_rst_i ? timebase_i[SW-1:0] + 1'b1 : phase + 1'b1;
+  wire in_step = (phase == timebase_i[SW-1:0]);
+  wire unused_phase_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      phase_reg <= {SW{1'b0}};
-    end else begin
-      phase_reg <= timebase_i[SW-1:0] + 1'b1;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(SW)
+  ) u_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (phase_next),
+      .q_o       (phase),
+      .mismatch_o(unused_phase_mismatch)
+  );
 
-  // Write zero rows into every slot after reset
-  reg [INIT_W-1:0] init_count_reg;
-  wire init = (init_count_reg != {INIT_W{1'b0}});
+  // Write zero rows into every slot after reset. The count is triplicated because an upset
+  // would restart the zero writes and erase the weights.
+  wire [INIT_W-1:0] init_count;
+  wire init = (init_count != {INIT_W{1'b0}});
+  wire unused_init_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_count_reg <= INIT_CYCLES[INIT_W-1:0];
-    end else if (init) begin
-      init_count_reg <= init_count_reg - 1'b1;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH      (INIT_W),
+      .RESET_VALUE(INIT_CYCLES[INIT_W-1:0])
+  ) u_init_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (init),
+      .d_i       (init_count - 1'b1),
+      .q_o       (init_count),
+      .mismatch_o(unused_init_mismatch)
+  );
 
   // Latch S(k) for the lookups of phases 3 to 2
   reg [N_SPK-1:0] spk_reg;
@@ -91,7 +105,7 @@ module tk_neuron_l1 #(
       spk_reg <= {N_SPK{1'b0}};
       in_overflow_reg <= 1'b0;
       in_held_reg <= 1'b1;
-    end else if (phase_reg == PHASE_CAPTURE) begin
+    end else if (phase == PHASE_CAPTURE) begin
       spk_reg <= spk_vec_i;
       in_overflow_reg <= spk_overflow_i;
       in_held_reg <= spk_held_i;
@@ -102,14 +116,14 @@ module tk_neuron_l1 #(
     if (!rst_n) begin
       tick_overflow_reg <= 1'b0;
       tick_in_held_reg  <= 1'b1;
-    end else if (phase_reg == PHASE_FLAGS_COPY) begin
+    end else if (phase == PHASE_FLAGS_COPY) begin
       tick_overflow_reg <= in_overflow_reg;
       tick_in_held_reg  <= in_held_reg;
     end
   end
 
   // Own held window, from the capture to the update (20 cycles)
-  wire own_held = hold_i || local_rst_i || settle_i || init;
+  wire own_held = hold_i || local_rst_i || settle_i || init || !in_step;
   wire clear = hold_i || flush_i || local_rst_i;
   reg  held_run_reg;
   reg  held_early_reg;
@@ -119,12 +133,12 @@ module tk_neuron_l1 #(
       held_run_reg   <= 1'b1;
       held_early_reg <= 1'b1;
     end else begin
-      if (phase_reg == PHASE_CAPTURE) begin
+      if (phase == PHASE_CAPTURE) begin
         held_run_reg <= own_held;
       end else begin
         held_run_reg <= held_run_reg || own_held;
       end
-      if (phase_reg == PHASE_FLAGS_COPY) begin
+      if (phase == PHASE_FLAGS_COPY) begin
         held_early_reg <= held_run_reg || own_held;
       end
     end
@@ -171,7 +185,7 @@ module tk_neuron_l1 #(
       .rst_n      (rst_n),
       .local_rst_i(local_rst_i),
       .hold_i     (hold_i),
-      .phase_i    (phase_reg),
+      .phase_i    (phase),
       .wt_req_i   (wt_req_i),
       .wt_write_i (wt_write_i),
       .wt_addr_i  (wt_addr_i),
@@ -207,7 +221,7 @@ module tk_neuron_l1 #(
           .rst_n           (rst_n),
           .local_rst_i     (local_rst_i),
           .init_i          (init),
-          .phase_i         (phase_reg),
+          .phase_i         (phase),
           .clear_i         (clear),
           .held_i          (tick_held),
           .spk_i           (spk_reg),
@@ -240,12 +254,12 @@ module tk_neuron_l1 #(
       uncorr_run_reg  <= 1'b0;
       tick_uncorr_reg <= 1'b0;
     end else begin
-      if (phase_reg == PHASE_FIRST_DEC) begin
+      if (phase == PHASE_FIRST_DEC) begin
         uncorr_run_reg <= any_uncorr;
       end else begin
         uncorr_run_reg <= uncorr_run_reg || any_uncorr;
       end
-      if (phase_reg == PHASE_LAST_DEC) begin
+      if (phase == PHASE_LAST_DEC) begin
         tick_uncorr_reg <= uncorr_run_reg || any_uncorr;
       end
     end
@@ -258,8 +272,19 @@ module tk_neuron_l1 #(
   always @(posedge clk) begin
     if (!rst_n) begin
       primed_reg <= 1'b0;
-    end else if (phase_reg == PHASE_UPDATE && past_first) begin
+    end else if (phase == PHASE_UPDATE && past_first) begin
       primed_reg <= 1'b1;
+    end
+  end
+
+  // Beat at every update while in step
+  reg heartbeat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      heartbeat_reg <= 1'b0;
+    end else begin
+      heartbeat_reg <= (phase == PHASE_UPDATE) && in_step;
     end
   end
 
@@ -274,9 +299,9 @@ module tk_neuron_l1 #(
       flags_reg   <= {`TK_NNF_W{1'b0}};
       invalid_reg <= {N_CORES{1'b0}};
     end else begin
-      valid_reg   <= (phase_reg == PHASE_UPDATE) && (primed_reg || past_first);
+      valid_reg   <= (phase == PHASE_UPDATE) && (primed_reg || past_first);
       invalid_reg <= core_invalid;
-      if (phase_reg == PHASE_UPDATE) begin
+      if (phase == PHASE_UPDATE) begin
         flags_reg[`TK_NNF_OVERFLOW] <= tick_overflow_reg;
         flags_reg[`TK_NNF_UNCORR] <= tick_uncorr_reg;
         flags_reg[`TK_NNF_INVALID] <= tick_uncorr_reg || (|core_invalid);
@@ -288,7 +313,6 @@ module tk_neuron_l1 #(
   // Error counters
   reg [CW-1:0] corrected_inc_reg;
   reg [CW-1:0] new_mark_inc_reg;
-  reg fault_reg;
   integer k;
 
   reg [EVT_W-1:0] corrected_node[0:2*N_CORES-2];
@@ -311,14 +335,27 @@ module tk_neuron_l1 #(
   always @(posedge clk) begin
     if (!rst_n) begin
       corrected_inc_reg <= {CW{1'b0}};
-      new_mark_inc_reg <= {CW{1'b0}};
-      fault_reg <= 1'b0;
+      new_mark_inc_reg  <= {CW{1'b0}};
     end else begin
       corrected_inc_reg <= corrected_sum;
-      new_mark_inc_reg <= new_mark_sum;
-      fault_reg <= (new_mark_sum != {CW{1'b0}});
+      new_mark_inc_reg  <= new_mark_sum;
     end
   end
+
+  // Triplicate the fault pulse, because an upset would log a false WEIGHT_ECC
+  wire fault_reg;
+  wire unused_fault_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_fault (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ((new_mark_sum != {CW{1'b0}})),
+      .q_o       (fault_reg),
+      .mismatch_o(unused_fault_mismatch)
+  );
 
   wire [CW-1:0] corrected_count;
   wire [CW-1:0] uncorrectable_count;
@@ -358,6 +395,6 @@ module tk_neuron_l1 #(
   assign ecc_fault_o = fault_reg;
   assign corrected_count_o = corrected_count;
   assign uncorrectable_count_o = uncorrectable_count;
-  assign heartbeat_o = valid_reg;
+  assign heartbeat_o = heartbeat_reg;
 
 endmodule

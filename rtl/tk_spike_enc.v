@@ -28,17 +28,49 @@ module tk_spike_enc #(
   localparam N_GROUPS = 16;
   localparam PAD_SPK = GROUP * N_GROUPS;
   localparam integer BEFORE_LAST = `TK_TICK - 2;
+  localparam integer LAST = `TK_TICK - 1;
   localparam [SW-1:0] PHASE_BEFORE_LAST = BEFORE_LAST[SW-1:0];
+  localparam [SW-1:0] PHASE_LAST = LAST[SW-1:0];
   localparam [PW:0] PEND_MAX = `TK_PEND_MAX;
 
-  // Last cycle of the tick, from the time base
+  // Tick sequencer, triplicated. It runs on its own and is loaded from the time base only by a
+  // local reset, so a sequencer that has left step with the time base stops the heartbeat and
+  // marks its ticks held until the watchdog resets the unit.
+  wire [SW-1:0] phase;
+  wire [SW-1:0] phase_next = local_rst_i ? timebase_i[SW-1:0] + 1'b1 : phase + 1'b1;
+  wire in_step = (phase == timebase_i[SW-1:0]);
+  wire unused_phase_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(SW)
+  ) u_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (phase_next),
+      .q_o       (phase),
+      .mismatch_o(unused_phase_mismatch)
+  );
+
+  // Last cycle of the tick
   reg last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       last_reg <= 1'b0;
     end else begin
-      last_reg <= (timebase_i[SW-1:0] == PHASE_BEFORE_LAST);
+      last_reg <= (phase == PHASE_BEFORE_LAST);
+    end
+  end
+
+  // Beat once a tick while in step
+  reg heartbeat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      heartbeat_reg <= 1'b0;
+    end else begin
+      heartbeat_reg <= (phase == PHASE_LAST) && in_step;
     end
   end
 
@@ -90,7 +122,7 @@ module tk_spike_enc #(
 
   // Tick flags
   wire any_drop = |drop_now;
-  wire own_held = hold_i || local_rst_i || settle_i;
+  wire own_held = hold_i || local_rst_i || settle_i || !in_step;
   reg  overflow_run_reg;
   reg  held_run_reg;
 
@@ -216,6 +248,6 @@ module tk_spike_enc #(
   assign spk_overflow_o = overflow_reg;
   assign spk_held_o = held_reg;
   assign drop_count_o = drop_count_reg;
-  assign heartbeat_o = valid_reg;
+  assign heartbeat_o = heartbeat_reg;
 
 endmodule

@@ -46,7 +46,7 @@ module tk_weight_port #(
   localparam [2:0] ST_ACK = 3'd4;
   localparam [2:0] ST_RELEASE = 3'd5;
 
-  reg [2:0] state_reg;
+  wire [2:0] state_reg;
   reg [2:0] state_next;
   reg write_reg;
   reg held_reg;
@@ -100,13 +100,20 @@ module tk_weight_port #(
     endcase
   end
 
-  always @(posedge clk) begin
-    if (!rst_n || local_rst_i) begin
-      state_reg <= ST_IDLE;
-    end else begin
-      state_reg <= state_next;
-    end
-  end
+  // Triplicate the state, because an upset into ST_WRITE would write a stale row
+  wire unused_state_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH      (3),
+      .RESET_VALUE(ST_IDLE)
+  ) u_state (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (local_rst_i ? ST_IDLE : state_next),
+      .q_o       (state_reg),
+      .mismatch_o(unused_state_mismatch)
+  );
 
   // Capture the request
   always @(posedge clk) begin

@@ -10,13 +10,16 @@ module tk_neuron_core_chk (
     input invalid_o,
     input [2:0] corrected_o,
     input [2:0] new_mark_o,
-    input init_i
+    input init_i,
+    input local_rst_i
 );
 
-  // The phase advances by one every cycle
+  // The phase advances by one every cycle, except where a local reset reloads it
   a_phase_step :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
+  ) && !$past(
+      local_rst_i
   ) |-> phase_i == $past(
       phase_i
   ) + 1'b1);
@@ -120,7 +123,8 @@ bind tk_neuron_core tk_neuron_core_chk u_tk_neuron_core_chk (
     .invalid_o  (invalid_o),
     .corrected_o(corrected_o),
     .new_mark_o (new_mark_o),
-    .init_i     (init_i)
+    .init_i     (init_i),
+    .local_rst_i(local_rst_i)
 );
 
 bind tk_neuron_bank tk_neuron_bank_chk u_tk_neuron_bank_chk (

@@ -12,17 +12,23 @@ module tk_neuron_l1_chk #(
     input [N_L1-1:0] l1_spikes_o,
     input [`TK_NNF_W-1:0] l1_flags_o,
     input ecc_fault_o,
-    input [`TK_SMALL_CNT_W-1:0] new_mark_inc_reg
+    input [`TK_SMALL_CNT_W-1:0] new_mark_inc_reg,
+    input in_step
 );
 
   localparam [`TK_TICK_W-1:0] PHASE_L1 = 6;
 
+  // Phase checks hold only while the tick sequencer is in step with the time base
+  reg [1:0] step_hist;
+  always @(posedge clk) step_hist <= {step_hist[0], in_step};
+  wire steady = in_step && (&step_hist);
+
   // Handover at 16k + 38, once a tick
   a_valid_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !steady)
       l1_valid_o |-> timebase_i[`TK_TICK_W-1:0] == PHASE_L1);
   a_valid_every_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !steady) $past(
       rst_n
   ) && timebase_i >= `TK_TIMEBASE_W'(38) && timebase_i[`TK_TICK_W-1:0] == PHASE_L1 |-> l1_valid_o);
 
@@ -90,7 +96,8 @@ bind tk_neuron_l1 tk_neuron_l1_chk #(
     .l1_spikes_o     (l1_spikes_o),
     .l1_flags_o      (l1_flags_o),
     .ecc_fault_o     (ecc_fault_o),
-    .new_mark_inc_reg(new_mark_inc_reg)
+    .new_mark_inc_reg(new_mark_inc_reg),
+    .in_step         (in_step)
 );
 
 bind tk_weight_port tk_weight_port_chk #(

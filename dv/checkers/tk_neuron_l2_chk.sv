@@ -13,7 +13,8 @@ module tk_neuron_l2_chk #(
     input [N_OUT-1:0] nn_spikes_o,
     input [`TK_NNF_W-1:0] nn_flags_o,
     input ecc_fault_o,
-    input [`TK_SMALL_CNT_W-1:0] new_mark_inc_reg
+    input [`TK_SMALL_CNT_W-1:0] new_mark_inc_reg,
+    input [`TK_NNF_W-1:0] l1_flags_i
 );
 
   localparam integer NN_PHASE = `TK_NN_DELAY % `TK_TICK;
@@ -29,10 +30,10 @@ module tk_neuron_l2_chk #(
   ) && timebase_i >= `TK_TIMEBASE_W'(`TK_NN_DELAY) &&
       timebase_i[`TK_TICK_W-1:0] == PHASE_NN |-> nn_valid_o);
 
-  // Layer 1 hands over 22 cycles before the outputs leave
+  // Layer 1 hands over 22 cycles before the outputs leave, unless its tick is held
   a_handover_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      l1_valid_i |-> timebase_i[`TK_TICK_W-1:0] == PHASE_NN - 4'd6);
+      l1_valid_i && !l1_flags_i[`TK_NNF_HELD] |-> timebase_i[`TK_TICK_W-1:0] == PHASE_NN - 4'd6);
 
   // Held ticks carry no spikes
   a_held_silent :
@@ -60,5 +61,6 @@ bind tk_neuron_l2 tk_neuron_l2_chk #(
     .nn_spikes_o     (nn_spikes_o),
     .nn_flags_o      (nn_flags_o),
     .ecc_fault_o     (ecc_fault_o),
-    .new_mark_inc_reg(new_mark_inc_reg)
+    .new_mark_inc_reg(new_mark_inc_reg),
+    .l1_flags_i      (l1_flags_i)
 );

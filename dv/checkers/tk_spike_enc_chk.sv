@@ -16,19 +16,25 @@ module tk_spike_enc_chk #(
     input [N_SPK-1:0] spike_now,
     input spk_valid_o,
     input [N_SPK-1:0] spk_vec_o,
-    input [8:0] drop_count_o
+    input [8:0] drop_count_o,
+    input in_step
 );
+
+  // Phase checks hold only while the tick sequencer is in step with the time base
+  reg [1:0] step_hist;
+  always @(posedge clk) step_hist <= {step_hist[0], in_step};
+  wire steady = in_step && (&step_hist);
 
   // Hand-over only at the first cycle of a tick
   a_valid_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !steady)
       spk_valid_o |-> timebase_i[`TK_TICK_W-1:0] == {`TK_TICK_W{1'b0}});
   a_valid_every_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !steady) $past(
       rst_n
   ) && timebase_i[`TK_TICK_W-1:0] == {`TK_TICK_W{1'b0}} |-> spk_valid_o);
   a_last_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !steady)
       last_reg |-> timebase_i[`TK_TICK_W-1:0] == {`TK_TICK_W{1'b1}});
 
   // Quiet cycles neither drop nor spike
@@ -63,5 +69,6 @@ bind tk_spike_enc tk_spike_enc_chk #(
     .spike_now   (spike_now),
     .spk_valid_o (spk_valid_o),
     .spk_vec_o   (spk_vec_o),
-    .drop_count_o(drop_count_o)
+    .drop_count_o(drop_count_o),
+    .in_step     (in_step)
 );

@@ -424,6 +424,20 @@ module tb_neural;
   int lrst_left[3] = '{0, 0, 0};
   int settle_left[3] = '{0, 0, 0};
 
+  // Count beats and unheld handovers of each unit
+  int beats[3] = '{0, 0, 0};
+  bit [2:0] unheld_seen;
+  bit checks_off = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int u = 0; u < 3; u++) if (heartbeat[u]) beats[u]++;
+      if (spk_valid && !spk_held) unheld_seen[U_ENC] = 1'b1;
+      if (l1_valid && !l1_flags[`TK_NNF_HELD]) unheld_seen[U_L1] = 1'b1;
+      if (nn_valid && !nn_flags[`TK_NNF_HELD]) unheld_seen[U_L2] = 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     cyc <= cyc + 1;
     if (cyc > MAX_CYCLES - 2) begin
@@ -477,7 +491,7 @@ module tb_neural;
           settle_at[u][cyc] = settle[u];
         end
         ref_encoder_cycle(cyc);
-        check_outputs(cyc);
+        if (!checks_off) check_outputs(cyc);
       end
       ->cycle_done;
     end
@@ -722,12 +736,84 @@ module tb_neural;
     if (l2_invalid != '0) fail("output neuron stays invalid after the rewrite");
 
     run_ticks(4);
+
+    // One copy of each triplet on the WEIGHT_ECC path upset: no fault, no mark, outputs unchanged
+    $display("neural: upsets on the fault path at cycle %0d", cyc);
+    a = fault_pulses;
+    for (int k = 0; k < 16; k++) begin
+      repeat (int'(rnd() % 16)) next_cycle();
+      case (k % 6)
+        0: u_neuron_l1.g_core[3].u_core.g_bank[1].u_bank.u_double.copy0_reg = 1'b1;
+        1: u_neuron_l1.g_core[9].u_core.g_bank[2].u_bank.u_mark.copy1_reg[k] = 1'b1;
+        2: u_neuron_l2.g_out[7].u_out.u_bank.u_new_mark.copy2_reg = 1'b1;
+        3: u_neuron_l2.g_out[12].u_out.u_bank.u_double.copy1_reg = 1'b1;
+        4: u_neuron_l1.u_fault.copy1_reg = 1'b1;
+        default: u_neuron_l2.u_fault.copy0_reg = 1'b1;
+      endcase
+      run_ticks(1);
+    end
+    run_ticks(2);
+    if (fault_pulses != a || l1_invalid != '0 || l2_invalid != '0 || l1_uncorrectable != 0 ||
+        l2_uncorrectable != 1)
+      fail($sformatf("fault path upsets: %0d faults, invalid %h/%h", fault_pulses - a, l1_invalid,
+                     l2_invalid));
     if (dut_drops != ref_drops)
       fail($sformatf("drops counted %0d, expected %0d", dut_drops, ref_drops));
     if (held_ticks_seen == 0 || nn_spike_count == 0) fail("no held tick or no output spike seen");
     $display(
         "neural: %0d layer-1 and %0d layer-2 ticks checked, %0d drops, %0d overflow ticks, %0d errors",
         l1_checked, nn_checked, ref_drops, overflow_ticks, errors);
+
+    // Each tick sequencer in turn pushed out of step: its beat stops and its ticks read held
+    // until its local reset. The reference model is left behind from here on.
+    checks_off = 1'b1;
+    for (int u = 0; u < 3; u++) begin
+      int beats_before[3];
+      logic [3:0] stuck_phase;
+      $display("neural: tick sequencer of unit %0d out of step at cycle %0d", u, cyc);
+      next_cycle();
+      $assertoff;
+      case (u)
+        U_ENC: begin
+          stuck_phase = u_spike_enc.phase ^ 4'h8;
+          u_spike_enc.u_phase.copy0_reg = stuck_phase;
+          u_spike_enc.u_phase.copy1_reg = stuck_phase;
+          u_spike_enc.u_phase.copy2_reg = stuck_phase;
+        end
+        U_L1: begin
+          stuck_phase = u_neuron_l1.phase ^ 4'h8;
+          u_neuron_l1.u_phase.copy0_reg = stuck_phase;
+          u_neuron_l1.u_phase.copy1_reg = stuck_phase;
+          u_neuron_l1.u_phase.copy2_reg = stuck_phase;
+        end
+        default: begin
+          stuck_phase = u_neuron_l2.phase ^ 4'h8;
+          u_neuron_l2.u_phase.copy0_reg = stuck_phase;
+          u_neuron_l2.u_phase.copy1_reg = stuck_phase;
+          u_neuron_l2.u_phase.copy2_reg = stuck_phase;
+        end
+      endcase
+      run_ticks(2);
+      $asserton;
+      unheld_seen = '0;
+      beats_before = beats;
+      run_ticks(12);
+      for (int v = 0; v < 3; v++) begin
+        if (v == u && beats[v] != beats_before[v])
+          fail($sformatf("unit %0d beat %0d times out of step", u, beats[v] - beats_before[v]));
+        if (v != u && beats[v] - beats_before[v] != 12)
+          fail($sformatf("unit %0d beat %0d times in 12 ticks", v, beats[v] - beats_before[v]));
+      end
+      if (unheld_seen[u]) fail($sformatf("unit %0d handed over an unheld tick out of step", u));
+      lrst_left[u]   = 16;
+      settle_left[u] = 16 + `TK_SETTLE;
+      run_ticks(10);
+      beats_before = beats;
+      run_ticks(4);
+      if (beats[u] - beats_before[u] != 4)
+        fail($sformatf("unit %0d beat %0d times in 4 ticks after its local reset", u,
+                       beats[u] - beats_before[u]));
+    end
     if (errors == 0) begin
       $display("PASS neural");
       $finish;

@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 NEURON_CORE_TESTS := neuron_core
 TESTS += $(NEURON_CORE_TESTS)
 
-NEURON_CORE_RTL := rtl/tk_neuron_core.v rtl/tk_neuron_bank.v rtl/tk_neuron_update.v rtl/tk_secded_enc.v \
+NEURON_CORE_RTL := rtl/tk_neuron_core.v rtl/tk_neuron_bank.v rtl/tk_neuron_update.v rtl/tk_secded_enc.v rtl/tk_tmr_reg.v \
 	rtl/tk_secded_dec.v rtl/tk_ram_sp.v dv/models/RM_IHPSG13_1P_64x64_c2_bm_bist.v
 NEURON_CORE_TB := dv/unit/neuron_core/tb_neuron_core.sv dv/checkers/tk_neuron_core_chk.sv dv/checkers/tk_ram_sp_chk.sv
 NEURON_CORE_RTL_EXTRA ?=
