@@ -620,16 +620,43 @@ cycles, the watchdog holds it in local reset for 16 cycles and then lets it
 settle for 128 cycles, and logs a WATCHDOG fault. Its timer restarts when the
 settle ends.
 
+===  ===========  ================================================================  ==============================================
+ID   Unit         Beats when                                                        Legal waits
+===  ===========  ================================================================  ==============================================
+0    COND         Every 16 cycles, when the single token of its step ring reaches   None, as the ring steps whatever the readouts do
+                  the last step. A ring with no token or with two never beats.
+1    LINK         Every 8 cycles, when the byte-slot counters of all 16 receivers   A silent, unlocked or corrupt link (hunting)
+                  wrap together. One receiver out of step stops the group.
+2    HEALTH       Every 32 cycles (sweep phase 0 modulo 32), while the sweep        None, as the sweep runs whatever the pulses,
+                  pointer is in step with the time base                             register reads and commits do
+3    COINC        Every 16 cycles from its stamp counter, while the window          No opener edge, windows inhibited
+                  control is legal. A re-arm cycle with cycles left is illegal.
+4    SPIKE        Once a tick, at phase 15, while its tick sequencer is in step     Neural path held (NN_HOLD or HIGH_RATE mode),
+                  with the time base                                                queue at saturation
+5    L1           Once a tick, at its update phase, while its tick sequencer is     Neural path held, no spikes
+                  in step with the time base
+6    L2           Once a tick, at its update phase, while its tick sequencer is     Neural path held, waiting for a layer-1 tick
+                  in step with the time base
+===  ===========  ================================================================  ==============================================
+
+A unit beats from its own sequencer, so a unit whose control is stuck or
+illegal stops beating even though its clock and inputs are fine. A sequencer
+that is out of step or illegal stays so until the unit's local reset, which
+reloads it (the tick sequencers and the health sweep from the time base). An
+illegal window control opens no window and reads idle. While the tick sequencer
+of SPIKE, L1 or L2 is out of step, every tick that the unit computes carries
+NEURAL_HELD, and layer 2 still hands its output over at cycle 16k + 60.
+
 ===  ===========  =============================================================
 ID   Unit         What a local reset clears
 ===  ===========  =============================================================
-0    COND         Synchronizers, filters, merge; every tile reads unavailable until it settles
+0    COND         Synchronizers, filters, merge and step ring; every tile reads unavailable until it settles
 1    LINK         All 16 receivers and their counters; every tower reads unknown until it settles
-2    HEALTH       Classification, pre-counters and the log; the active auto-mask is kept
-3    COINC        Delay lines and stretchers; an open window closes on time, and every tower and tile reads unknown until it settles
-4    SPIKE        Spike queue; ticks carry NEURAL_HELD until it settles
-5    L1           Membranes and layer-1 control; ticks carry NEURAL_HELD until it settles
-6    L2           Membranes and layer-2 control; ticks carry NEURAL_HELD until it settles
+2    HEALTH       Classification, pre-counters, the log and the sweep pointer; the active auto-mask is kept
+3    COINC        Delay lines, stretchers and an illegal window control; an open window closes on time, and every tower and tile reads unknown until it settles
+4    SPIKE        Spike queue and tick sequencer; ticks carry NEURAL_HELD until it settles
+5    L1           Membranes and layer-1 control with its tick sequencer; ticks carry NEURAL_HELD until it settles
+6    L2           Membranes and layer-2 control with its tick sequencer; ticks carry NEURAL_HELD until it settles
 7    TRIGGER      Engines, prescale use, busy and the running accept deadtime; the in-flight events and their decision timer are kept and decided DEAD
 8    CFG          The APB slave and the CRC sweep; the active set and the commit engine are kept. PREADY stays low
 9    EVT_OUT      The message sequencer; the message queue and the output register are kept, so a cut message is closed and sent again
