@@ -54,7 +54,7 @@ module tk_tower_delay #(
   tk_fifo #(
       .WIDTH   (ENTRY_W),
       .DEPTH   (DEPTH),
-      .TMR_PTRS(1)
+      .TMR_PTRS(0)
   ) u_queue (
       .clk        (clk),
       .rst_n      (queue_rst_n),
