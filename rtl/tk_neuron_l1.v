@@ -75,6 +75,18 @@ module tk_neuron_l1 #(
       .mismatch_o(unused_phase_mismatch)
   );
 
+  // Plain copy of the sequencer for the schedule, loaded with the same next value, which keeps
+  // the voter out of the wide phase decode. An upset in it lasts one cycle.
+  reg [SW-1:0] schedule_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      schedule_reg <= {SW{1'b0}};
+    end else begin
+      schedule_reg <= phase_next;
+    end
+  end
+
   // Write zero rows into every slot after reset. The count is triplicated because an upset
   // would restart the zero writes and erase the weights.
   wire [INIT_W-1:0] init_count;
@@ -105,7 +117,7 @@ module tk_neuron_l1 #(
       spk_reg <= {N_SPK{1'b0}};
       in_overflow_reg <= 1'b0;
       in_held_reg <= 1'b1;
-    end else if (phase == PHASE_CAPTURE) begin
+    end else if (schedule_reg == PHASE_CAPTURE) begin
       spk_reg <= spk_vec_i;
       in_overflow_reg <= spk_overflow_i;
       in_held_reg <= spk_held_i;
@@ -116,7 +128,7 @@ module tk_neuron_l1 #(
     if (!rst_n) begin
       tick_overflow_reg <= 1'b0;
       tick_in_held_reg  <= 1'b1;
-    end else if (phase == PHASE_FLAGS_COPY) begin
+    end else if (schedule_reg == PHASE_FLAGS_COPY) begin
       tick_overflow_reg <= in_overflow_reg;
       tick_in_held_reg  <= in_held_reg;
     end
@@ -133,12 +145,12 @@ module tk_neuron_l1 #(
       held_run_reg   <= 1'b1;
       held_early_reg <= 1'b1;
     end else begin
-      if (phase == PHASE_CAPTURE) begin
+      if (schedule_reg == PHASE_CAPTURE) begin
         held_run_reg <= own_held;
       end else begin
         held_run_reg <= held_run_reg || own_held;
       end
-      if (phase == PHASE_FLAGS_COPY) begin
+      if (schedule_reg == PHASE_FLAGS_COPY) begin
         held_early_reg <= held_run_reg || own_held;
       end
     end
@@ -185,7 +197,7 @@ module tk_neuron_l1 #(
       .rst_n      (rst_n),
       .local_rst_i(local_rst_i),
       .hold_i     (hold_i),
-      .phase_i    (phase),
+      .phase_i    (schedule_reg),
       .wt_req_i   (wt_req_i),
       .wt_write_i (wt_write_i),
       .wt_addr_i  (wt_addr_i),
@@ -221,7 +233,7 @@ module tk_neuron_l1 #(
           .rst_n           (rst_n),
           .local_rst_i     (local_rst_i),
           .init_i          (init),
-          .phase_i         (phase),
+          .phase_i         (schedule_reg),
           .clear_i         (clear),
           .held_i          (tick_held),
           .spk_i           (spk_reg),
@@ -254,12 +266,12 @@ module tk_neuron_l1 #(
       uncorr_run_reg  <= 1'b0;
       tick_uncorr_reg <= 1'b0;
     end else begin
-      if (phase == PHASE_FIRST_DEC) begin
+      if (schedule_reg == PHASE_FIRST_DEC) begin
         uncorr_run_reg <= any_uncorr;
       end else begin
         uncorr_run_reg <= uncorr_run_reg || any_uncorr;
       end
-      if (phase == PHASE_LAST_DEC) begin
+      if (schedule_reg == PHASE_LAST_DEC) begin
         tick_uncorr_reg <= uncorr_run_reg || any_uncorr;
       end
     end
@@ -272,7 +284,7 @@ module tk_neuron_l1 #(
   always @(posedge clk) begin
     if (!rst_n) begin
       primed_reg <= 1'b0;
-    end else if (phase == PHASE_UPDATE && past_first) begin
+    end else if (schedule_reg == PHASE_UPDATE && past_first) begin
       primed_reg <= 1'b1;
     end
   end
@@ -299,9 +311,9 @@ module tk_neuron_l1 #(
       flags_reg   <= {`TK_NNF_W{1'b0}};
       invalid_reg <= {N_CORES{1'b0}};
     end else begin
-      valid_reg   <= (phase == PHASE_UPDATE) && (primed_reg || past_first);
+      valid_reg   <= (schedule_reg == PHASE_UPDATE) && (primed_reg || past_first);
       invalid_reg <= core_invalid;
-      if (phase == PHASE_UPDATE) begin
+      if (schedule_reg == PHASE_UPDATE) begin
         flags_reg[`TK_NNF_OVERFLOW] <= tick_overflow_reg;
         flags_reg[`TK_NNF_UNCORR] <= tick_uncorr_reg;
         flags_reg[`TK_NNF_INVALID] <= tick_uncorr_reg || (|core_invalid);

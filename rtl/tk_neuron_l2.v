@@ -77,6 +77,18 @@ module tk_neuron_l2 #(
       .mismatch_o(unused_phase_mismatch)
   );
 
+  // Plain copy of the sequencer for the schedule, loaded with the same next value, which keeps
+  // the voter out of the wide phase decode. An upset in it lasts one cycle.
+  reg [SW-1:0] schedule_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      schedule_reg <= {SW{1'b0}};
+    end else begin
+      schedule_reg <= phase_next;
+    end
+  end
+
   // Write zero rows into every slot after reset. The count is triplicated because an upset
   // would restart the zero writes and erase the weights.
   wire [INIT_W-1:0] init_count;
@@ -113,7 +125,7 @@ module tk_neuron_l2 #(
   always @(posedge clk) begin
     if (!rst_n) begin
       tick_in_flags_reg <= {`TK_NNF_W{1'b0}};
-    end else if (phase == PHASE_FLAGS_COPY) begin
+    end else if (schedule_reg == PHASE_FLAGS_COPY) begin
       tick_in_flags_reg <= l1_flags_reg;
     end
   end
@@ -129,12 +141,12 @@ module tk_neuron_l2 #(
       held_run_reg   <= 1'b1;
       held_early_reg <= 1'b1;
     end else begin
-      if (phase == PHASE_HELD_START) begin
+      if (schedule_reg == PHASE_HELD_START) begin
         held_run_reg <= own_held;
       end else begin
         held_run_reg <= held_run_reg || own_held;
       end
-      if (phase == PHASE_HELD_COPY) begin
+      if (schedule_reg == PHASE_HELD_COPY) begin
         held_early_reg <= held_run_reg || own_held;
       end
     end
@@ -181,7 +193,7 @@ module tk_neuron_l2 #(
       .rst_n      (rst_n),
       .local_rst_i(local_rst_i),
       .hold_i     (hold_i),
-      .phase_i    (phase),
+      .phase_i    (schedule_reg),
       .wt_req_i   (wt_req_i),
       .wt_write_i (wt_write_i),
       .wt_addr_i  (wt_addr_i),
@@ -218,7 +230,7 @@ module tk_neuron_l2 #(
           .rst_n           (rst_n),
           .local_rst_i     (local_rst_i),
           .init_i          (init),
-          .phase_i         (phase),
+          .phase_i         (schedule_reg),
           .clear_i         (clear),
           .held_i          (tick_held),
           .l1_spikes_i     (l1_spikes_reg),
@@ -250,12 +262,12 @@ module tk_neuron_l2 #(
       uncorr_run_reg  <= 1'b0;
       tick_uncorr_reg <= 1'b0;
     end else begin
-      if (phase == PHASE_FIRST_DEC) begin
+      if (schedule_reg == PHASE_FIRST_DEC) begin
         uncorr_run_reg <= any_uncorr;
       end else begin
         uncorr_run_reg <= uncorr_run_reg || any_uncorr;
       end
-      if (phase == PHASE_LAST_DEC) begin
+      if (schedule_reg == PHASE_LAST_DEC) begin
         tick_uncorr_reg <= uncorr_run_reg || any_uncorr;
       end
     end
@@ -267,7 +279,7 @@ module tk_neuron_l2 #(
   always @(posedge clk) begin
     if (!rst_n) begin
       tick_flags_reg <= {`TK_NNF_W{1'b0}};
-    end else if (phase == PHASE_UPDATE) begin
+    end else if (schedule_reg == PHASE_UPDATE) begin
       tick_flags_reg[`TK_NNF_OVERFLOW] <= tick_in_flags_reg[`TK_NNF_OVERFLOW];
       tick_flags_reg[`TK_NNF_UNCORR] <= tick_in_flags_reg[`TK_NNF_UNCORR] || tick_uncorr_reg;
       tick_flags_reg[`TK_NNF_INVALID] <= tick_in_flags_reg[`TK_NNF_INVALID] ||
