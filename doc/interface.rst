@@ -685,27 +685,48 @@ cycles, the watchdog holds it in local reset for 16 cycles and then lets it
 settle for 128 cycles, and logs a WATCHDOG fault. Its timer restarts when the
 settle ends.
 
-===  ===========  ==========================================================  ============================================
-ID   Unit         Beats when                                                  Legal waits
-===  ===========  ==========================================================  ============================================
-7    TRIGGER      every cycle in which the time base has moved on by one,     no events, events waiting for t0 + L, busy
-                  no readable head of the in-flight queue is past its due     held high for any time, a running accept
-                  cycle, and the accept deadtime count does not exceed the    deadtime
-                  DEADTIME it was loaded with
-9    EVT_OUT      every cycle in which the message sequencer is legal: its    an empty message queue, a word held while
-                  word index is zero between messages, and a CRC word in      TREADY is low for any time
-                  the output register is marked TLAST
-10   COUNT        every cycle in which the time tag has stepped (its cycle    no PPS, early or stray PPS pulses,
-                  field is one below the count it runs on) and the PPS        flywheeling
-                  spacing measurement agrees with the lock state (clear
-                  while locked, at least one once an edge was seen while
-                  flywheeling)
-===  ===========  ==========================================================  ============================================
+===  ===========  ================================================================  ==============================================
+ID   Unit         Beats when                                                        Legal waits
+===  ===========  ================================================================  ==============================================
+0    COND         Every 16 cycles, when the single token of its step ring reaches   None, as the ring steps whatever the readouts do
+                  the last step. A ring with no token or with two never beats.
+1    LINK         Every 8 cycles, when the byte-slot counters of all 16 receivers   A silent, unlocked or corrupt link (hunting)
+                  wrap together. One receiver out of step stops the group.
+2    HEALTH       Every 32 cycles (sweep phase 0 modulo 32), while the sweep        None, as the sweep runs whatever the pulses,
+                  pointer is in step with the time base                             register reads and commits do
+3    COINC        Every 16 cycles from its stamp counter, while the window          No opener edge, windows inhibited
+                  control is legal. A re-arm cycle with cycles left is illegal.
+4    SPIKE        Once a tick, at phase 15, while its tick sequencer is in step     Neural path held (NN_HOLD or HIGH_RATE mode),
+                  with the time base                                                queue at saturation
+5    L1           Once a tick, at its update phase, while its tick sequencer is     Neural path held, no spikes
+                  in step with the time base
+6    L2           Once a tick, at its update phase, while its tick sequencer is     Neural path held, waiting for a layer-1 tick
+                  in step with the time base
+7    TRIGGER      Every cycle in which the time base has moved on by one, no        No events, events waiting for t0 + L, busy
+                  readable head of the in-flight queue is past its due cycle, and   held high for any time, a running accept
+                  the accept deadtime count does not exceed the DEADTIME it was     deadtime
+                  loaded with
+9    EVT_OUT      Every cycle in which the message sequencer is legal: its word     An empty message queue, a word held while
+                  index is zero between messages, and a CRC word in the output      TREADY is low for any time
+                  register is marked TLAST
+10   COUNT        Every cycle in which the time tag has stepped (its cycle field    No PPS, early or stray PPS pulses,
+                  is one below the count it runs on) and the PPS spacing            flywheeling
+                  measurement agrees with the lock state (clear while locked, at
+                  least one once an edge was seen while flywheeling)
+===  ===========  ================================================================  ==============================================
 
-In every legal state these units beat in every cycle. A unit of this table that
-finds its state illegal holds the offending value instead of acting on it, so
-it stays silent until the watchdog resets it. The held values are the trigger's
-accept deadtime count (the trigger stays dead meanwhile), the output
+A unit beats from its own sequencer, so a unit whose control is stuck or
+illegal stops beating even though its clock and inputs are fine. A sequencer
+that is out of step or illegal stays so until the unit's local reset, which
+reloads it (the tick sequencers and the health sweep from the time base). An
+illegal window control opens no window and reads idle. While the tick sequencer
+of SPIKE, L1 or L2 is out of step, every tick that the unit computes carries
+NEURAL_HELD, and layer 2 still hands its output over at cycle 16k + 60.
+
+TRIGGER, EVT_OUT and COUNT beat in every cycle of a legal state. One of them
+that finds its state illegal holds the offending value instead of acting on
+it, so it stays silent until the watchdog resets it. The held values are the
+trigger's accept deadtime count (the trigger stays dead meanwhile), the output
 sequencer's word index (no message is started meanwhile, and accepted messages
 wait in the queue) and the PPS spacing measurement (no re-acquisition
 meanwhile). The time tag and every count run on.
@@ -713,13 +734,13 @@ meanwhile). The time tag and every count run on.
 ===  ===========  =============================================================
 ID   Unit         What a local reset clears
 ===  ===========  =============================================================
-0    COND         Synchronizers, filters, merge; every tile reads unavailable until it settles
+0    COND         Synchronizers, filters, merge and step ring; every tile reads unavailable until it settles
 1    LINK         All 16 receivers and their counters; every tower reads unknown until it settles
-2    HEALTH       Classification, pre-counters and the log; the active auto-mask is kept
-3    COINC        Delay lines and stretchers; an open window closes on time, and every tower and tile reads unknown until it settles
-4    SPIKE        Spike queue; ticks carry NEURAL_HELD until it settles
-5    L1           Membranes and layer-1 control; ticks carry NEURAL_HELD until it settles
-6    L2           Membranes and layer-2 control; ticks carry NEURAL_HELD until it settles
+2    HEALTH       Classification, pre-counters, the log and the sweep pointer; the active auto-mask is kept
+3    COINC        Delay lines, stretchers and an illegal window control; an open window closes on time, and every tower and tile reads unknown until it settles
+4    SPIKE        Spike queue and tick sequencer; ticks carry NEURAL_HELD until it settles
+5    L1           Membranes and layer-1 control with its tick sequencer; ticks carry NEURAL_HELD until it settles
+6    L2           Membranes and layer-2 control with its tick sequencer; ticks carry NEURAL_HELD until it settles
 7    TRIGGER      Engines, prescale use, busy and the running accept deadtime; the in-flight events and their decision timer are kept and decided DEAD
 8    CFG          The APB slave and the CRC sweep; the active set and the commit engine are kept. PREADY stays low
 9    EVT_OUT      The message sequencer; the message queue and the output register are kept, so a cut message is closed and sent again
