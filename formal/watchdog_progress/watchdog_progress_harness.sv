@@ -4,30 +4,19 @@
 
 module watchdog_progress_harness (
     input clk,
-    input [`TK_N_UNITS-1:0] heartbeat,
-    input [`TK_TAG_W-1:0] time_tag,
-    input [`TK_N_UNITS*`TK_WD_TIMEOUT_W-1:0] timeout,
-    input [`TK_WD_LIMIT_W-1:0] limit,
-    input [`TK_WD_WINDOW_W-1:0] window,
-    input irq_enable,
-    input cfg_ecc_fault,
-    input cfg_crc_fault,
-    input l1_ecc_fault,
-    input l2_ecc_fault,
-    input safe_mode,
-    input pop
+    input heartbeat,
+    input [`TK_WD_TIMEOUT_W-1:0] timeout
 );
 
-  localparam NU = `TK_N_UNITS;
   localparam TW = `TK_WD_TIMEOUT_W;
-  localparam SILENT_W = 5;
-
-  // Allowed lateness of the local reset after the timeout, in cycles
-  localparam [SILENT_W-1:0] LATE = 5'd2;
-
-  // Keep timeouts short so that a proof covers several resets
-  localparam [TW-1:0] TIMEOUT_MIN = 16'd4;
-  localparam [TW-1:0] TIMEOUT_MAX = 16'd8;
+  localparam QUIET_W = TW + 1;
+  localparam SINCE_W = 8;
+  localparam [SINCE_W-1:0] RESET_CYCLES = `TK_LOCAL_RST_CYCLES;
+  localparam [SINCE_W-1:0] SETTLE_END = `TK_LOCAL_RST_CYCLES + `TK_SETTLE;
+  localparam [SINCE_W-1:0] SINCE_MAX = {SINCE_W{1'b1}};
+  localparam [1:0] MODE_RUN = 2'd0;
+  localparam [1:0] MODE_RESET = 2'd1;
+  localparam [1:0] MODE_SETTLE = 2'd2;
 
   // Reset in the first cycle only
   reg first_reg = 1'b1;
@@ -38,108 +27,111 @@ module watchdog_progress_harness (
 
   wire rst_n = !first_reg;
 
-  // Hold the timeouts, window and limit stable
-  reg [NU*TW-1:0] timeout_reg;
-  reg [`TK_WD_LIMIT_W-1:0] limit_reg;
-  reg [`TK_WD_WINDOW_W-1:0] window_reg;
+  // Hold the timeout. A timeout of 0 acts as 1, so it is left out.
+  reg [TW-1:0] timeout_reg;
 
   always @(posedge clk) begin
     timeout_reg <= timeout;
-    limit_reg   <= limit;
-    window_reg  <= window;
   end
 
   always @(*) begin
-    if (!first_reg) begin
-      assume (timeout == timeout_reg);
-      assume (limit == limit_reg);
-      assume (window == window_reg);
+    assume (timeout != 0);
+    if (!first_reg) assume (timeout == timeout_reg);
+  end
+
+  wire timeout_pulse;
+  wire unit_rst;
+  wire unit_settle;
+  wire mismatch;
+
+  tk_fault_watch u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .heartbeat_i  (heartbeat),
+      .cfg_timeout_i(timeout),
+      .timeout_o    (timeout_pulse),
+      .unit_rst_o   (unit_rst),
+      .unit_settle_o(unit_settle),
+      .mismatch_o   (mismatch)
+  );
+
+  // Count cycles since the last beat or the last settle cycle. The reset cycle counts as a beat.
+  reg  [QUIET_W-1:0] quiet_reg;
+  wire [QUIET_W-1:0] limit = {1'b0, timeout} + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n || heartbeat || unit_settle) quiet_reg <= 1;
+    else if (quiet_reg != {QUIET_W{1'b1}}) quiet_reg <= quiet_reg + 1'b1;
+  end
+
+  // Count cycles since the local reset began
+  reg rst_last_reg;
+  reg rst_seen_reg;
+  reg [SINCE_W-1:0] since_reg;
+  wire rst_rise = unit_rst && !rst_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rst_last_reg <= 1'b0;
+      rst_seen_reg <= 1'b0;
+      since_reg <= 0;
+    end else begin
+      rst_last_reg <= unit_rst;
+      if (rst_rise) begin
+        rst_seen_reg <= 1'b1;
+        since_reg <= 1;
+      end else if (since_reg != SINCE_MAX) begin
+        since_reg <= since_reg + 1'b1;
+      end
     end
   end
 
-  genvar u;
-  generate
-    for (u = 0; u < NU; u = u + 1) begin : g_range
-      always @(*) begin
-        assume (timeout[u*TW+:TW] >= TIMEOUT_MIN && timeout[u*TW+:TW] <= TIMEOUT_MAX);
-      end
+  wire in_episode = rst_seen_reg && since_reg < SETTLE_END;
+
+  // Start the local reset exactly T + 1 cycles after the last beat, and never stay silent longer
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_reset_on_time : assert (rst_rise == (quiet_reg == limit));
+      a_progress : assert (quiet_reg <= limit);
     end
-  endgenerate
+  end
 
-  wire [NU-1:0] unit_rst;
-  wire [NU-1:0] unit_settle;
-  wire front_inhibit;
-  wire safe_request;
-  wire fault_valid;
-  wire [`TK_UNIT_W-1:0] fault_unit;
-  wire [`TK_CAUSE_W-1:0] fault_cause;
-  wire [`TK_TAG_W-1:0] fault_time;
-  wire [5:0] fault_level;
-  wire [`TK_SMALL_CNT_W-1:0] fault_overflow;
-  wire [`TK_SMALL_CNT_W-1:0] reset_count;
-  wire fault_irq;
-
-  tk_fault_mgr u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .heartbeat_i     (heartbeat),
-      .time_tag_i      (time_tag),
-      .cfg_timeout_i   (timeout),
-      .cfg_limit_i     (limit),
-      .cfg_window_i    (window),
-      .irq_enable_i    (irq_enable),
-      .cfg_ecc_fault_i (cfg_ecc_fault),
-      .cfg_crc_fault_i (cfg_crc_fault),
-      .l1_ecc_fault_i  (l1_ecc_fault),
-      .l2_ecc_fault_i  (l2_ecc_fault),
-      .safe_mode_i     (safe_mode),
-      .pop_i           (pop),
-      .unit_rst_o      (unit_rst),
-      .unit_settle_o   (unit_settle),
-      .front_inhibit_o (front_inhibit),
-      .safe_request_o  (safe_request),
-      .fault_valid_o   (fault_valid),
-      .fault_unit_o    (fault_unit),
-      .fault_cause_o   (fault_cause),
-      .fault_time_o    (fault_time),
-      .fault_level_o   (fault_level),
-      .fault_overflow_o(fault_overflow),
-      .reset_count_o   (reset_count),
-      .fault_irq_o     (fault_irq)
-  );
-
-  // Count each unit's silent cycles outside its reset and settle time
-  generate
-    for (u = 0; u < NU; u = u + 1) begin : g_unit
-      reg [SILENT_W-1:0] silent_reg;
-      reg rst_reg;
-      wire [SILENT_W-1:0] limit_cycles = timeout[u*TW+:SILENT_W] + LATE;
-      wire rst_rise = unit_rst[u] && !rst_reg;
-
-      always @(posedge clk) begin
-        rst_reg <= unit_rst[u];
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n || heartbeat[u] || unit_settle[u]) silent_reg <= 0;
-        else if (silent_reg != {SILENT_W{1'b1}}) silent_reg <= silent_reg + 1'b1;
-      end
-
-      // Reset a silent unit within its timeout and the allowed lateness
-      always @(posedge clk) begin
-        if (rst_n) a_progress : assert (silent_reg <= limit_cycles);
-      end
-
-      // Never reset a unit that beat within its timeout
-      always @(posedge clk) begin
-        if (rst_n) a_no_early_reset : assert (!rst_rise || silent_reg >= timeout[u*TW+:SILENT_W]);
-      end
-
-      // Hold the unit in reset only inside its settle time
-      always @(posedge clk) begin
-        if (rst_n) a_rst_in_settle : assert (!unit_rst[u] || unit_settle[u]);
-      end
+  // Hold the reset 16 cycles and the settle time 144 cycles from the first reset cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_reset_length :
+      assert (unit_rst == (rst_rise || (rst_seen_reg && since_reg < RESET_CYCLES)));
+      a_settle_length : assert (unit_settle == (rst_rise || in_episode));
+      a_rst_in_settle : assert (!unit_rst || unit_settle);
     end
-  endgenerate
+  end
+
+  // Tie the watch state to the harness counters, which makes the proof inductive
+  wire [1:0] mode = u_dut.mode;
+  wire [TW-1:0] count = u_dut.count;
+  wire expired = u_dut.expired;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_mode_legal : assert (mode != 2'd3);
+      a_run_count : assert (mode != MODE_RUN || count == quiet_reg[TW-1:0] + 1'b1);
+      a_quiet_floor : assert (quiet_reg != 0);
+      a_run_quiet : assert (mode != MODE_RUN || quiet_reg <= {1'b0, timeout});
+      a_run_expired :
+      assert (mode != MODE_RUN || expired == (quiet_reg >= 2 && quiet_reg >= {1'b0, timeout}));
+      a_run_after : assert (mode != MODE_RUN || !in_episode);
+      a_reset_count :
+      assert (mode != MODE_RESET || (rst_rise ? count == 0 :
+          rst_seen_reg && since_reg < RESET_CYCLES && count == since_reg));
+      a_settle_count :
+      assert (mode != MODE_SETTLE || (in_episode && since_reg >= RESET_CYCLES &&
+          count == since_reg - RESET_CYCLES));
+      a_last_reset :
+      assert (rst_last_reg == ((mode == MODE_RESET && !rst_rise) ||
+          (mode == MODE_SETTLE && count == 0)));
+    end
+  end
+
+  wire unused_outputs = ^{timeout_pulse, mismatch};
 
 endmodule
