@@ -14,7 +14,9 @@ module tk_props_trigger_chk (
     input flight_full
 );
 
-  // Check only after a reset, so a random start is not reported
+  // Check only after a reset, so a random start is not reported. The reset terms are
+  // sampled with the property, because a reset of one cycle ends at the edge it is
+  // checked on.
   reg reset_seen_reg;
 
   initial reset_seen_reg = 1'b0;
@@ -22,6 +24,8 @@ module tk_props_trigger_chk (
   always @(posedge clk) begin
     if (!rst_n) reset_seen_reg <= 1'b1;
   end
+
+  wire checking = rst_n && reset_seen_reg;
 
   // Mark the due cycle of each event by the low byte of t0 + L. An event waits fewer than
   // 256 cycles, so marks never alias.
@@ -41,7 +45,7 @@ module tk_props_trigger_chk (
 
   // Decide exactly at t0 + L and never otherwise
   p_decide_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) decide_stb_o == due_now)
+  assert property (@(posedge clk) checking |-> decide_stb_o == due_now)
   else
     $error(
         "%m: decision strobe %0b at time base %0d, expected %0b", decide_stb_o, timebase_i, due_now
@@ -49,7 +53,7 @@ module tk_props_trigger_chk (
 
   // Never fill the in-flight queue
   p_flight_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) !flight_full)
+  assert property (@(posedge clk) checking |-> !flight_full)
   else $error("%m: in-flight queue full");
 
 endmodule
@@ -67,7 +71,9 @@ module tk_props_tmr_chk #(
     input [WIDTH-1:0] copy2_reg
 );
 
-  // Check only after a reset, so a random start is not reported
+  // Check only after a reset, so a random start is not reported. The reset terms are
+  // sampled with the property, because a reset of one cycle ends at the edge it is
+  // checked on.
   reg reset_seen_reg;
 
   initial reset_seen_reg = 1'b0;
@@ -76,6 +82,8 @@ module tk_props_tmr_chk #(
     if (!rst_n) reset_seen_reg <= 1'b1;
   end
 
+  wire checking = rst_n && reset_seen_reg;
+
   wire copies_differ = copy0_reg != copy1_reg || copy0_reg != copy2_reg;
 
   wire [WIDTH-1:0] majority = (copy0_reg & copy1_reg) | (copy0_reg & copy2_reg) |
@@ -83,19 +91,17 @@ module tk_props_tmr_chk #(
 
   // Output the bitwise majority of the copies
   p_majority :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) q_o == majority)
+  assert property (@(posedge clk) checking |-> q_o == majority)
   else $error("%m: voted value %0h, majority %0h", q_o, majority);
 
   // Agree again one edge after an upset
   p_repair :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg)
-      copies_differ |=> !copies_differ)
+  assert property (@(posedge clk) checking && copies_differ |=> !copies_differ)
   else $error("%m: copies still differ one edge after an upset");
 
   // Flag exactly the corrupted cycles
   p_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg)
-      mismatch_o == copies_differ)
+  assert property (@(posedge clk) checking |-> mismatch_o == copies_differ)
   else $error("%m: mismatch flag %0b with copies differing %0b", mismatch_o, copies_differ);
 
 endmodule
@@ -112,7 +118,9 @@ module tk_props_counters_chk (
     input [`TK_CYCLE_CNT_W-1:0] snap_dead_o
 );
 
-  // Check only after a reset, so a random start is not reported
+  // Check only after a reset, so a random start is not reported. The reset terms are
+  // sampled with the property, because a reset of one cycle ends at the edge it is
+  // checked on.
   reg reset_seen_reg;
 
   initial reset_seen_reg = 1'b0;
@@ -121,17 +129,19 @@ module tk_props_counters_chk (
     if (!rst_n) reset_seen_reg <= 1'b1;
   end
 
+  wire checking = rst_n && reset_seen_reg;
+
   wire [`TK_CYCLE_CNT_W-1:0] sum = live + dead;
   wire [`TK_CYCLE_CNT_W-1:0] snap_sum = snap_live_o + snap_dead_o;
 
   // Sum the voted counters in every cycle
   p_sum :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) sum == elapsed)
+  assert property (@(posedge clk) checking |-> sum == elapsed)
   else $error("%m: LIVE + DEAD = %0d, ELAPSED = %0d", sum, elapsed);
 
   // Sum every snapshot
   p_snap_sum :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) snap_sum == snap_elapsed_o)
+  assert property (@(posedge clk) checking |-> snap_sum == snap_elapsed_o)
   else $error("%m: snapshot LIVE + DEAD = %0d, ELAPSED = %0d", snap_sum, snap_elapsed_o);
 
 endmodule
@@ -148,7 +158,9 @@ module tk_props_cfg_chk #(
     input events_in_flight_i
 );
 
-  // Check only after a reset, so a random start is not reported
+  // Check only after a reset, so a random start is not reported. The reset terms are
+  // sampled with the property, because a reset of one cycle ends at the edge it is
+  // checked on.
   reg reset_seen_reg;
 
   initial reset_seen_reg = 1'b0;
@@ -156,6 +168,8 @@ module tk_props_cfg_chk #(
   always @(posedge clk) begin
     if (!rst_n) reset_seen_reg <= 1'b1;
   end
+
+  wire checking = rst_n && reset_seen_reg;
 
   reg [ACTIVE_W-1:0] active_reg;
   reg copy_ok_reg;
@@ -169,29 +183,31 @@ module tk_props_cfg_chk #(
 
   // Change the active set only inhibited, drained and still inhibited
   p_atomic :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg || !out_of_reset_reg)
+  assert property (@(posedge clk) checking && out_of_reset_reg &&
       active_set != active_reg |-> copy_ok_reg && commit_inhibit_o)
   else $error("%m: active set changed outside the copy step");
 
 endmodule
 
-// Watchdog resets a silent unit
-module tk_props_fault_chk (
+// Watchdog resets a silent unit on time
+module tk_props_watch_chk (
     input clk,
     input rst_n,
-    input [`TK_N_UNITS-1:0] heartbeat_i,
-    input [`TK_N_UNITS*`TK_WD_TIMEOUT_W-1:0] cfg_timeout_i,
-    input [`TK_N_UNITS-1:0] unit_rst_o,
-    input [`TK_N_UNITS-1:0] unit_settle_o
+    input heartbeat_i,
+    input [`TK_WD_TIMEOUT_W-1:0] cfg_timeout_i,
+    input unit_rst_o,
+    input unit_settle_o
 );
 
-  localparam NU = `TK_N_UNITS;
   localparam TW = `TK_WD_TIMEOUT_W;
+  localparam QUIET_W = TW + 1;
+  localparam SINCE_W = 8;
+  localparam [SINCE_W-1:0] RESET_CYCLES = `TK_LOCAL_RST_CYCLES;
+  localparam [SINCE_W-1:0] SETTLE_END = `TK_LOCAL_RST_CYCLES + `TK_SETTLE;
 
-  // Allowed lateness of the local reset after the timeout, in cycles
-  localparam LATE = 2;
-
-  // Check only after a reset, so a random start is not reported
+  // Check only after a reset, so a random start is not reported. The reset terms are
+  // sampled with the property, because a reset of one cycle ends at the edge it is
+  // checked on.
   reg reset_seen_reg;
 
   initial reset_seen_reg = 1'b0;
@@ -200,40 +216,78 @@ module tk_props_fault_chk (
     if (!rst_n) reset_seen_reg <= 1'b1;
   end
 
-  genvar u;
-  generate
-    for (u = 0; u < NU; u = u + 1) begin : g_unit
-      reg [TW:0] silent_reg;
-      reg rst_reg;
-      wire [TW+1:0] limit_cycles = {2'b00, cfg_timeout_i[u*TW+:TW]} + LATE;
+  wire checking = rst_n && reset_seen_reg;
 
-      always @(posedge clk) begin
-        rst_reg <= unit_rst_o[u];
+  // Count cycles since the last beat or settle cycle
+  reg [QUIET_W-1:0] quiet_reg;
+  wire [QUIET_W-1:0] limit = {1'b0, cfg_timeout_i} + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n || heartbeat_i || unit_settle_o) quiet_reg <= 1;
+    else if (quiet_reg != {QUIET_W{1'b1}}) quiet_reg <= quiet_reg + 1'b1;
+  end
+
+  // Count cycles since the local reset began
+  reg rst_last_reg;
+  reg rst_started_reg;
+  reg [SINCE_W-1:0] since_reg;
+  wire rst_rise = unit_rst_o && !rst_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rst_last_reg <= 1'b0;
+      rst_started_reg <= 1'b0;
+      since_reg <= 0;
+    end else begin
+      rst_last_reg <= unit_rst_o;
+      if (rst_rise) begin
+        rst_started_reg <= 1'b1;
+        since_reg <= 1;
+      end else if (since_reg != {SINCE_W{1'b1}}) begin
+        since_reg <= since_reg + 1'b1;
       end
-
-      // Count silent cycles outside the unit's reset and settle time
-      always @(posedge clk) begin
-        if (!rst_n || heartbeat_i[u] || unit_settle_o[u]) silent_reg <= 0;
-        else if (silent_reg != {(TW + 1) {1'b1}}) silent_reg <= silent_reg + 1'b1;
-      end
-
-      // Reset a silent unit within its timeout and the allowed lateness
-      p_progress :
-      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) {1'b0, silent_reg} <= limit_cycles)
-      else $error("%m: unit %0d silent for %0d cycles without a local reset", u, silent_reg);
-
-      // Never reset a unit that beat within its timeout
-      p_no_early_reset :
-      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg)
-          unit_rst_o[u] && !rst_reg |-> silent_reg >= {1'b0, cfg_timeout_i[u*TW+:TW]})
-      else $error("%m: unit %0d reset after %0d silent cycles", u, silent_reg);
-
-      // Hold the unit in reset only inside its settle time
-      p_rst_in_settle :
-      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) unit_rst_o[u] |-> unit_settle_o[u])
-      else $error("%m: unit %0d in local reset outside its settle time", u);
     end
-  endgenerate
+  end
+
+  // Compare with the timeout only while it has been steady for two cycles, because a new
+  // value takes effect a cycle after it is written. A timeout of 0 acts as 1.
+  reg [TW-1:0] timeout_past_reg;
+  reg [TW-1:0] timeout_past2_reg;
+
+  always @(posedge clk) begin
+    timeout_past_reg  <= cfg_timeout_i;
+    timeout_past2_reg <= timeout_past_reg;
+  end
+
+  wire timeout_steady = cfg_timeout_i != 0 && cfg_timeout_i == timeout_past_reg &&
+      cfg_timeout_i == timeout_past2_reg;
+
+  // Start the local reset T + 1 cycles after the last beat
+  p_reset_on_time :
+  assert property (@(posedge clk) checking && timeout_steady |-> rst_rise == (quiet_reg >= limit))
+  else
+    $error(
+        "%m: reset start %0b after %0d quiet cycles, timeout %0d",
+        rst_rise,
+        quiet_reg,
+        cfg_timeout_i
+    );
+
+  // Hold the reset 16 cycles and the settle time 144 cycles from the first reset cycle
+  p_reset_length :
+  assert property (@(posedge clk) checking |->
+      unit_rst_o == (rst_rise || (rst_started_reg && since_reg < RESET_CYCLES)))
+  else $error("%m: local reset %0b, %0d cycles after it began", unit_rst_o, since_reg);
+
+  p_settle_length :
+  assert property (@(posedge clk) checking |->
+      unit_settle_o == (rst_rise || (rst_started_reg && since_reg < SETTLE_END)))
+  else $error("%m: settle %0b, %0d cycles after the reset began", unit_settle_o, since_reg);
+
+  // Hold the unit in reset only inside its settle time
+  p_rst_in_settle :
+  assert property (@(posedge clk) checking && unit_rst_o |-> unit_settle_o)
+  else $error("%m: local reset outside its settle time");
 
 endmodule
 
@@ -334,7 +388,7 @@ bind tk_cfg tk_props_cfg_chk #(
 
 `undef TK_PROPS_ACTIVE_SET
 
-bind tk_fault_mgr tk_props_fault_chk u_tk_props_fault_chk (
+bind tk_fault_watch tk_props_watch_chk u_tk_props_watch_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .heartbeat_i  (heartbeat_i),
