@@ -88,7 +88,7 @@ clean:
 
 # Continuous integration: the README's test command
 .PHONY: ci
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # One-line RTL mutants of the units that have joined CI
 .PHONY: mutants

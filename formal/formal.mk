@@ -3,17 +3,22 @@
 BUILD ?= build
 SBY ?= sby
 
-FORMAL_PROOFS := tmr_upset live_dead watchdog_progress atomic_commit decision_latency flight_fifo
+# Longest first, so that they start first
+FORMAL_PROOFS := decision_latency flight_fifo atomic_commit live_dead watchdog_progress tmr_upset
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 1800
+FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 timeout
 
-.PHONY: formal formal-run $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal formal-run formal-tools $(addprefix formal-,$(FORMAL_PROOFS))
 
-# Run every proof, up to four at a time, then list the results
-formal:
+# Run every proof in parallel, then list the results
+formal: formal-tools
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(FORMAL_JOBS) formal-run
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(FORMAL_JOBS) formal-run; \
+	echo "formal: all proofs ended after $$(( $$(date +%s) - start )) s"
 	@failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  if [ -f $(FORMAL_DIR)/$$proof.result ]; then cat $(FORMAL_DIR)/$$proof.result; \
@@ -23,17 +28,26 @@ formal:
 	if [ $$failed -eq 0 ]; then echo "PASS formal"; \
 	else echo "FAIL formal: $$failed of $(words $(FORMAL_PROOFS)) proofs did not pass"; exit 1; fi
 
+# Refuse to start when a prover is missing
+formal-tools:
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "FAIL formal: $$tool not found"; exit 1; }; \
+	done
+
 formal-run: $(addprefix formal-,$(FORMAL_PROOFS))
 
-# Run one proof and write its result line. The depth comes from the .sby file: a bmc
-# task is bounded by it, and a prove task is unbounded.
+# Run one proof and write its result line. A prove task is unbounded and a bmc task is
+# bounded by the depth in its .sby file. A time-out, an error or an undecided proof fails.
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@echo "formal: $* started, log in $(FORMAL_DIR)/$*.log"
 	@mode=$$(sed -n 's/^mode *//p' formal/$*/$*.sby); depth=$$(sed -n 's/^depth *//p' formal/$*/$*.sby); \
 	if [ "$$mode" = prove ]; then scope=unbounded; else scope="bounded, depth $$depth"; fi; \
-	$(SBY) -f -d $(FORMAL_DIR)/$* formal/$*/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	start=$$(date +%s); \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* formal/$*/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
 	status=$$(awk 'NR == 1 {print $$1}' $(FORMAL_DIR)/$*/status 2>/dev/null); \
-	if [ $$rc -eq 0 ] && [ "$$status" = PASS ]; then line="PASS $*: $$scope"; \
-	else line="FAIL $*: $${status:-ERROR} (sby exit $$rc, $$scope)"; fi; \
+	if [ $$rc -eq 0 ] && [ "$$status" = PASS ]; then line="PASS $*: $$scope, $$seconds s"; \
+	elif [ $$rc -eq 124 ]; then line="FAIL $*: timed out after $(FORMAL_TIMEOUT) s ($$scope)"; \
+	else line="FAIL $*: $${status:-ERROR} (sby exit $$rc, $$scope, $$seconds s)"; fi; \
 	echo "$$line" > $(FORMAL_DIR)/$*.result; echo "formal: $$line"
