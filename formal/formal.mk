@@ -4,11 +4,11 @@ BUILD ?= build
 SBY ?= sby
 
 # Longest first, so that they start first
-FORMAL_PROOFS := decision_latency flight_fifo atomic_commit live_dead watchdog_progress tmr_upset
+FORMAL_PROOFS := decision_latency flight_fifo flight_code atomic_commit live_dead watchdog_progress tmr_upset
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS ?= $(shell nproc)
 FORMAL_TIMEOUT ?= 1800
-FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 timeout
+FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla timeout
 
 .PHONY: formal formal-run formal-tools $(addprefix formal-,$(FORMAL_PROOFS))
 

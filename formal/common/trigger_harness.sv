@@ -5,10 +5,11 @@
 module trigger_harness #(
     parameter N_ENG = `TK_N_ENG,
     parameter N_OUT = `TK_N_OUT,
-    parameter [`TK_LAT_W-1:0] LATENCY = 8'd96,
-    parameter [`TK_WIN_W-1:0] WINDOW = 6'd1,
-    parameter CHECK_DECISION = 1,
-    parameter CHECK_FLIGHT = 0
+    parameter [`TK_LAT_W-1:0] LATENCY_MIN = `TK_LAT_MIN,
+    parameter [`TK_LAT_W-1:0] LATENCY_MAX = `TK_LAT_MAX,
+    parameter [`TK_WIN_W-1:0] WINDOW_MIN = 6'd1,
+    parameter [`TK_WIN_W-1:0] WINDOW_MAX = `TK_WIN_MAX,
+    parameter PART = 2
 ) (
     input clk,
     input evt_fire,
@@ -30,11 +31,23 @@ module trigger_harness #(
     input [N_ENG*`TK_COND_W-1:0] eng_require,
     input [N_ENG*`TK_COND_W-1:0] eng_forbid,
     input [`TK_FLAG_W-1:0] policy,
-    input [`TK_DEADTIME_W-1:0] deadtime
+    input [`TK_DEADTIME_W-1:0] deadtime,
+    input [`TK_T0_W-1:0] probe
 );
 
+  `include "tk_secded_width.vh"
+
+  localparam T0_W = `TK_T0_W;
+  localparam SUM_W = `TK_FE_SUM_W;
+  localparam ENTRY_W = T0_W + SUM_W;
+  localparam CODE_W = ENTRY_W + tk_secded_chk_w(ENTRY_W);
+  localparam DEPTH = 128;
+  localparam PTR_W = 7;
+  localparam LEVEL_W = 8;
+  localparam SUM10_W = 10;
   localparam GAP_W = 7;
   localparam GAP_MAX = 7'd127;
+  localparam [`TK_LAT_W-1:0] LEAD = 8'd4;
 
   // Reset in the first cycle only
   reg first_reg = 1'b1;
@@ -53,8 +66,9 @@ module trigger_harness #(
     else timebase_reg <= timebase_reg + 1'b1;
   end
 
-  // Hold the configuration between events. Latency and window are fixed by parameters
-  // because symbolic values make the unrolled problem too slow.
+  wire [T0_W-1:0] now = timebase_reg[T0_W-1:0];
+
+  // Hold the configuration and the probe after the first cycle
   reg [`TK_LAT_W-1:0] latency_reg;
   reg [`TK_WIN_W-1:0] window_reg;
   reg [N_ENG-1:0] eng_enable_reg;
@@ -62,6 +76,7 @@ module trigger_harness #(
   reg [N_ENG*`TK_COND_W-1:0] eng_forbid_reg;
   reg [`TK_FLAG_W-1:0] policy_reg;
   reg [`TK_DEADTIME_W-1:0] deadtime_reg;
+  reg [T0_W-1:0] probe_reg;
 
   always @(posedge clk) begin
     latency_reg <= latency;
@@ -71,11 +86,12 @@ module trigger_harness #(
     eng_forbid_reg <= eng_forbid;
     policy_reg <= policy;
     deadtime_reg <= deadtime;
+    probe_reg <= probe;
   end
 
   always @(*) begin
-    assume (latency == LATENCY);
-    assume (window == WINDOW);
+    assume (latency >= LATENCY_MIN && latency <= LATENCY_MAX);
+    assume (window >= WINDOW_MIN && window <= WINDOW_MAX);
     if (!first_reg) begin
       assume (latency == latency_reg);
       assume (window == window_reg);
@@ -84,6 +100,7 @@ module trigger_harness #(
       assume (eng_forbid == eng_forbid_reg);
       assume (policy == policy_reg);
       assume (deadtime == deadtime_reg);
+      assume (probe == probe_reg);
     end
   end
 
@@ -97,13 +114,9 @@ module trigger_harness #(
     else if (gap_reg != GAP_MAX) gap_reg <= gap_reg + 1'b1;
   end
 
-  // Keep the local reset inside its settle time. Summaries and neural outputs are held at
-  // zero because free data through the in-flight queue's check bits slows the solver
-  // about sixfold.
+  // Keep the local reset inside its settle time
   always @(*) begin
     if (local_rst) assume (settle);
-    assume (evt_summary == 0);
-    assume (!nn_valid);
   end
 
   wire trigger_accept;
@@ -161,50 +174,185 @@ module trigger_harness #(
       .heartbeat_o      (heartbeat)
   );
 
-  // Assert the decision time of every event
+  // Queue state seen through the voted pointers
+  wire [PTR_W-1:0] wr_ptr = u_dut.u_flight.wr_ptr;
+  wire [PTR_W-1:0] rd_ptr = u_dut.u_flight.rd_ptr;
+  wire [LEVEL_W-1:0] level = u_dut.u_flight.level;
+  wire head_valid = u_dut.head_valid;
+  wire push_valid = u_dut.push_valid;
+  wire [CODE_W-1:0] push_code = u_dut.push_code_reg;
+  wire [CODE_W-1:0] head_code = u_dut.head_code_reg;
+  wire [CODE_W-1:0] head_slot_code = u_dut.u_flight.mem[rd_ptr];
+  wire [T0_W-1:0] push_t0 = push_code[SUM_W+:T0_W];
+  wire [T0_W-1:0] head_slot_age = now - head_slot_code[SUM_W+:T0_W];
+
+  wire [SUM10_W-1:0] window_wide = {{(SUM10_W - `TK_WIN_W) {1'b0}}, window};
+  wire [SUM10_W-1:0] gap_wide = {{(SUM10_W - GAP_W) {1'b0}}, gap_reg};
+  wire [T0_W-1:0] due_age = {1'b0, latency - LEAD};
+  wire [T0_W-1:0] window_t0 = {{(T0_W - `TK_WIN_W) {1'b0}}, window};
+
+  // Age of the youngest possible entry, from the cycles since the last event
+  wire [SUM10_W-1:0] tail_floor = window_wide + gap_wide + (push_valid ? window_wide + 1'b1 : 0);
+
+  // Code words that enter, sit in and leave the queue
+  wire [CODE_W-1:0] push_code_good;
+  wire [CODE_W-1:0] head_code_good;
+
+  tk_secded_enc #(
+      .DATA_W(ENTRY_W)
+  ) u_push_enc (
+      .data_i(push_code[ENTRY_W-1:0]),
+      .code_o(push_code_good)
+  );
+
+  tk_secded_enc #(
+      .DATA_W(ENTRY_W)
+  ) u_head_enc (
+      .data_i(head_code[ENTRY_W-1:0]),
+      .code_o(head_code_good)
+  );
+
+  // Per-slot facts. A slot is used from its write to its pop.
+  wire [DEPTH-1:0] slot_used;
+  wire [DEPTH-1:0] slot_code_ok;
+  wire [DEPTH-1:0] slot_age_ok;
+  wire [DEPTH*T0_W-1:0] slot_age;
+  wire [DEPTH-1:0] slot_probe;
+
+  genvar i;
   generate
-    if (CHECK_DECISION != 0) begin : g_decision
-      // Mark the due cycle of each event by the low byte of t0 + L. An event waits fewer than
-      // 256 cycles, so marks never alias.
-      reg [255:0] due_reg;
-      wire [7:0] due_slot = evt_t0[7:0] + latency;
-      wire [7:0] now_slot = timebase_reg[7:0];
-      wire due_now = due_reg[now_slot];
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_slot
+      localparam [PTR_W-1:0] INDEX = i;
+      wire [CODE_W-1:0] code = u_dut.u_flight.mem[i];
+      wire [CODE_W-1:0] code_good;
+      wire [PTR_W-1:0] position = INDEX - rd_ptr;
+      wire [PTR_W-1:0] distance = wr_ptr - 1'b1 - INDEX;
+      wire [T0_W-1:0] t0 = code[SUM_W+:T0_W];
+      wire [T0_W-1:0] age = now - t0;
+      wire [SUM10_W-1:0] age_wide = {{(SUM10_W - T0_W) {1'b0}}, age};
+      wire [SUM10_W-1:0] spacing_floor = tail_floor + {{(SUM10_W - PTR_W - 1) {1'b0}}, distance, 1'b0};
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          due_reg <= 256'd0;
-        end else begin
-          due_reg[now_slot] <= 1'b0;
-          if (evt_valid) due_reg[due_slot] <= 1'b1;
-        end
+      tk_secded_enc #(
+          .DATA_W(ENTRY_W)
+      ) u_enc (
+          .data_i(code[ENTRY_W-1:0]),
+          .code_o(code_good)
+      );
+
+      assign slot_used[i] = {1'b0, position} < level;
+      assign slot_code_ok[i] = !slot_used[i] || code == code_good;
+      assign slot_age[i*T0_W+:T0_W] = age;
+      assign slot_probe[i] = slot_used[i] && t0 == probe;
+    end
+
+    // Each entry is young enough, not overdue, older than the next by the event spacing, and
+    // older than the tail by two cycles per entry in between
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_slot_age
+      localparam NEXT = (i + 1) % DEPTH;
+      wire [T0_W-1:0] age = slot_age[i*T0_W+:T0_W];
+      wire [T0_W-1:0] next_age = slot_age[NEXT*T0_W+:T0_W];
+      wire not_tail = g_slot[i].distance != 0;
+
+      assign slot_age_ok[i] = !slot_used[i] || (age >= window_t0 + 2'd2 && age <= due_age &&
+          g_slot[i].age_wide >= g_slot[i].spacing_floor &&
+          (!not_tail || age >= next_age + window_t0 + 1'b1));
+    end
+  endgenerate
+
+  // Pointer and decoder facts: the pointers and level agree, and the decoders pass the
+  // head words unchanged
+  wire [4:0] flight_ok = {
+    level[PTR_W-1:0] == wr_ptr - rd_ptr,
+    level <= DEPTH,
+    !head_valid || u_dut.head_t0_early == head_code[SUM_W+:T0_W],
+    level == 0 || (!u_dut.flight_single_err && !u_dut.flight_uncorr &&
+        u_dut.flight_entry == head_slot_code[ENTRY_W-1:0]),
+    !head_valid || (!u_dut.head_single_err && !u_dut.head_uncorr &&
+        u_dut.head_entry == head_code[ENTRY_W-1:0])
+  };
+
+  // Code facts: every word in or beside the queue is a code word
+  wire [3:0] code_ok = {
+    &flight_ok,
+    !push_valid || push_code == push_code_good,
+    &slot_code_ok,
+    !head_valid || head_code == head_code_good
+  };
+
+  // Queue facts: entries are ordered and spaced in age, the head register follows the head
+  // slot, and the queue is never full
+  wire [7:0] queue_ok = {
+    !u_dut.flight_full,
+    u_dut.timebase_reg == now,
+    !push_valid || gap_reg == 1,
+    !push_valid || now - push_t0 == window_t0 + 1'b1,
+    &slot_age_ok,
+    !head_valid || level != 0,
+    !head_valid || u_dut.head_t0_early == head_slot_code[SUM_W+:T0_W],
+    head_valid || level == 0 || head_slot_age < due_age
+  };
+
+  // Prove the facts of this part, and take those of the earlier parts as shown. The later
+  // parts need only the pointer and decoder facts, which keeps the code words out of them.
+  generate
+    if (PART == 0) begin : g_code
+      always @(*) begin
+        if (rst_n) a_code : assert final (&code_ok);
       end
-
-      // Count events not yet decided
-      reg [7:0] outstanding_reg;
-
-      always @(posedge clk) begin
-        if (!rst_n) outstanding_reg <= 8'd0;
-        else outstanding_reg <= outstanding_reg + {7'd0, evt_valid} - {7'd0, decide_stb};
+    end else begin : g_flight_given
+      always @(*) begin
+        if (rst_n) assume final (&flight_ok);
       end
+    end
 
-      // Decide exactly at t0 + L and never otherwise
-      always @(posedge clk) begin
-        if (rst_n) a_decide_on_time : assert (decide_stb == due_now);
+    if (PART == 1) begin : g_queue
+      always @(*) begin
+        if (rst_n) a_flight_not_full : assert final (!u_dut.flight_full);
+        if (rst_n) a_queue : assert final (&queue_ok);
       end
-
-      // Decide only an outstanding event
-      always @(posedge clk) begin
-        if (rst_n) a_decide_outstanding : assert (!decide_stb || outstanding_reg != 8'd0);
+    end else if (PART == 2) begin : g_queue_given
+      always @(*) begin
+        if (rst_n) assume final (&queue_ok);
       end
     end
   endgenerate
 
-  // Never fill the in-flight queue
+  // Follow one event, the one with t0 equal to the probe
   generate
-    if (CHECK_FLIGHT != 0) begin : g_flight
+    if (PART == 2) begin : g_decision
+      reg seen_reg;
+      wire [T0_W-1:0] probe_age = now - probe;
+      wire [T0_W-1:0] latency_t0 = {1'b0, latency};
+
       always @(posedge clk) begin
-        if (rst_n) a_flight_not_full : assert (!u_dut.flight_full);
+        if (!rst_n) seen_reg <= 1'b0;
+        else if (evt_valid && evt_t0[T0_W-1:0] == probe) seen_reg <= 1'b1;
+        else if (probe_age == latency_t0) seen_reg <= 1'b0;
+      end
+
+      // Decide at t0 + L exactly when an event opened at t0. The probe is free, so this
+      // covers every cycle.
+      always @(*) begin
+        if (rst_n)
+          a_decide_on_time : assert final (probe_age != latency_t0 || decide_stb == seen_reg);
+      end
+
+      // Place the followed event in the pipeline
+      always @(*) begin
+        if (rst_n) begin
+          a_seen_age :
+          assert final (!seen_reg || (probe_age > window_t0 && probe_age <= latency_t0));
+          a_seen_push :
+          assert final (probe_age != window_t0 + 1'b1 || seen_reg == (push_valid && push_t0 == probe));
+          a_seen_slot : assert final (slot_probe == 0 || seen_reg);
+          a_seen_queued :
+          assert final (!seen_reg || probe_age <= window_t0 + 1'b1 || probe_age > due_age ||
+              slot_probe != 0);
+          a_seen_s1 : assert final (probe_age != due_age + 1'b1 || u_dut.s1_valid == seen_reg);
+          a_seen_s2 : assert final (probe_age != due_age + 2'd2 || u_dut.s2_valid == seen_reg);
+          a_seen_s3 :
+          assert final (probe_age != due_age + 2'd3 || u_dut.u_engines.s3_valid == seen_reg);
+        end
       end
     end
   endgenerate

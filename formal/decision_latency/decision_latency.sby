@@ -1,13 +1,14 @@
 [options]
-mode bmc
-depth 100
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -DTK_PROOF -I. tk_fifo.v tk_secded_dec.v tk_secded_enc.v tk_sync_2ff.v tk_tmr_reg.v tk_trigger.v tk_trigger_deadtime.v tk_trigger_engines.v tk_trigger_neural.v trigger_harness.sv --top trigger_harness -G LATENCY=96 -G WINDOW=1 -G CHECK_DECISION=1 -G CHECK_FLIGHT=0
+read_slang -DTK_PROOF -I. tk_fifo.v tk_secded_dec.v tk_secded_enc.v tk_sync_2ff.v tk_tmr_reg.v tk_trigger.v tk_trigger_deadtime.v tk_trigger_engines.v tk_trigger_neural.v trigger_harness.sv --top trigger_harness -G PART=2
 prep -top trigger_harness
+memory_map
 
 [files]
 rtl/tk_defs.vh
