@@ -26,6 +26,7 @@ PREBUILD :=
 -include sw/sw.mk
 -include formal/formal.mk
 -include tools/tb_team.mk
+-include tools/formal_sim.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab clean
 
