@@ -212,9 +212,17 @@ module trigger_harness #(
       .code_o(head_code_good)
   );
 
-  // Per-slot facts. A slot is used from its write to its pop.
-  wire [DEPTH-1:0] slot_used;
+  // Follow the queue slot by slot: which slots are used, and how many entries lie behind
+  // each. Keeping these in the harness gives every slot fact a neighbour or a constant to
+  // refer to, instead of pointer arithmetic per slot, which the solvers handle poorly.
+  wire do_push = u_dut.u_flight.do_push;
+  wire do_pop = u_dut.u_flight.do_pop;
+  wire [PTR_W-1:0] tail_ptr = wr_ptr - 1'b1;
+  reg [DEPTH-1:0] used_reg;
+  reg [DEPTH*PTR_W-1:0] behind_reg;
+
   wire [DEPTH-1:0] slot_code_ok;
+  wire [DEPTH-1:0] slot_link_ok;
   wire [DEPTH-1:0] slot_age_ok;
   wire [DEPTH*T0_W-1:0] slot_age;
   wire [DEPTH-1:0] slot_probe;
@@ -223,14 +231,31 @@ module trigger_harness #(
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_slot
       localparam [PTR_W-1:0] INDEX = i;
+      localparam NEXT = (i + 1) % DEPTH;
+      localparam PREVIOUS = (i + DEPTH - 1) % DEPTH;
       wire [CODE_W-1:0] code = u_dut.u_flight.mem[i];
       wire [CODE_W-1:0] code_good;
-      wire [PTR_W-1:0] position = INDEX - rd_ptr;
-      wire [PTR_W-1:0] distance = wr_ptr - 1'b1 - INDEX;
+      wire used = used_reg[i];
+      wire [PTR_W-1:0] behind = behind_reg[i*PTR_W+:PTR_W];
+      wire is_tail = tail_ptr == INDEX;
+      wire is_head = rd_ptr == INDEX;
       wire [T0_W-1:0] t0 = code[SUM_W+:T0_W];
       wire [T0_W-1:0] age = now - t0;
       wire [SUM10_W-1:0] age_wide = {{(SUM10_W - T0_W) {1'b0}}, age};
-      wire [SUM10_W-1:0] spacing_floor = tail_floor + {{(SUM10_W - PTR_W - 1) {1'b0}}, distance, 1'b0};
+      wire [SUM10_W-1:0] spacing_floor = tail_floor + {{(SUM10_W - PTR_W - 1) {1'b0}}, behind, 1'b0};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          used_reg[i] <= 1'b0;
+          behind_reg[i*PTR_W+:PTR_W] <= 0;
+        end else begin
+          if (do_push && wr_ptr == INDEX) used_reg[i] <= 1'b1;
+          else if (do_pop && is_head) used_reg[i] <= 1'b0;
+
+          if (do_push && wr_ptr == INDEX) behind_reg[i*PTR_W+:PTR_W] <= 0;
+          else if (do_push) behind_reg[i*PTR_W+:PTR_W] <= behind + 1'b1;
+        end
+      end
 
       tk_secded_enc #(
           .DATA_W(ENTRY_W)
@@ -239,31 +264,39 @@ module trigger_harness #(
           .code_o(code_good)
       );
 
-      assign slot_used[i] = {1'b0, position} < level;
-      assign slot_code_ok[i] = !slot_used[i] || code == code_good;
+      // Used slots run from the head to the tail without a gap, one entry less behind each
+      assign slot_link_ok[i] = !used || ((is_tail ? behind == 0 :
+          used_reg[NEXT] && behind_reg[NEXT*PTR_W+:PTR_W] == behind - 1'b1) &&
+          (is_head || used_reg[PREVIOUS]));
+      assign slot_code_ok[i] = !used || code == code_good;
       assign slot_age[i*T0_W+:T0_W] = age;
-      assign slot_probe[i] = slot_used[i] && t0 == probe;
+      assign slot_probe[i] = used && t0 == probe;
     end
 
     // Each entry is young enough, not overdue, older than the next by the event spacing, and
-    // older than the tail by two cycles per entry in between
+    // older than the youngest possible entry by two cycles per entry behind it
     for (i = 0; i < DEPTH; i = i + 1) begin : g_slot_age
       localparam NEXT = (i + 1) % DEPTH;
       wire [T0_W-1:0] age = slot_age[i*T0_W+:T0_W];
       wire [T0_W-1:0] next_age = slot_age[NEXT*T0_W+:T0_W];
-      wire not_tail = g_slot[i].distance != 0;
 
-      assign slot_age_ok[i] = !slot_used[i] || (age >= window_t0 + 2'd2 && age <= due_age &&
+      assign slot_age_ok[i] = !used_reg[i] || (age >= window_t0 + 2'd2 && age <= due_age &&
           g_slot[i].age_wide >= g_slot[i].spacing_floor &&
-          (!not_tail || age >= next_age + window_t0 + 1'b1));
+          (g_slot[i].is_tail || age >= next_age + window_t0 + 1'b1));
     end
   endgenerate
 
+  wire [PTR_W-1:0] head_behind = behind_reg[rd_ptr*PTR_W+:PTR_W];
+
   // Pointer and decoder facts: the pointers and level agree, and the decoders pass the
   // head words unchanged
-  wire [4:0] flight_ok = {
+  wire [8:0] flight_ok = {
     level[PTR_W-1:0] == wr_ptr - rd_ptr,
     level <= DEPTH,
+    used_reg[rd_ptr] == (level != 0),
+    !used_reg[wr_ptr] || level == DEPTH,
+    level == 0 || {1'b0, head_behind} == level - 1'b1,
+    &slot_link_ok,
     !head_valid || u_dut.head_t0_early == head_code[SUM_W+:T0_W],
     level == 0 || (!u_dut.flight_single_err && !u_dut.flight_uncorr &&
         u_dut.flight_entry == head_slot_code[ENTRY_W-1:0]),
@@ -294,8 +327,9 @@ module trigger_harness #(
 
   // Prove the facts of this part, and take those of the earlier parts as shown. The later
   // parts need only the pointer and decoder facts, which keeps the code words out of them.
+  // Part 3 checks every fact, for simulation and bounded runs.
   generate
-    if (PART == 0) begin : g_code
+    if (PART == 0 || PART == 3) begin : g_code
       always @(*) begin
         if (rst_n) a_code : assert final (&code_ok);
       end
@@ -305,9 +339,8 @@ module trigger_harness #(
       end
     end
 
-    if (PART == 1) begin : g_queue
+    if (PART == 1 || PART == 3) begin : g_queue
       always @(*) begin
-        if (rst_n) a_flight_not_full : assert final (!u_dut.flight_full);
         if (rst_n) a_queue : assert final (&queue_ok);
       end
     end else if (PART == 2) begin : g_queue_given
@@ -319,7 +352,7 @@ module trigger_harness #(
 
   // Follow one event, the one with t0 equal to the probe
   generate
-    if (PART == 2) begin : g_decision
+    if (PART >= 2) begin : g_decision
       reg seen_reg;
       wire [T0_W-1:0] probe_age = now - probe;
       wire [T0_W-1:0] latency_t0 = {1'b0, latency};

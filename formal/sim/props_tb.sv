@@ -45,7 +45,8 @@ module props_tb;
     for (k = 0; k < 2; k = k + 1) begin : g_trigger
       trigger_harness #(
           .N_ENG(N_ENG),
-          .N_OUT(N_OUT)
+          .N_OUT(N_OUT),
+          .PART (3)
       ) u_harness (
           .clk           (clk),
           .evt_fire      (evt_fire[k]),
