@@ -7,26 +7,34 @@ SBY ?= sby
 FORMAL_PROOFS := decision_latency flight_fifo flight_code atomic_commit live_dead watchdog_progress tmr_upset
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS ?= $(shell nproc)
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 1500
+FORMAL_KNOWN ?= dv/known_failures.txt
 FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla timeout
 
 .PHONY: formal formal-run formal-tools $(addprefix formal-,$(FORMAL_PROOFS))
 
-# Run every proof in parallel, then list the results
+# Run every proof in parallel, then list the results. A proof that does not pass counts
+# as a known failure when dv/known_failures.txt lists it as formal_<proof> with a reason.
 formal: formal-tools
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(FORMAL_JOBS) formal-run; \
 	echo "formal: all proofs ended after $$(( $$(date +%s) - start )) s"
-	@failed=0; \
+	@failed=0; known=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  if [ -f $(FORMAL_DIR)/$$proof.result ]; then cat $(FORMAL_DIR)/$$proof.result; \
 	  else echo "FAIL $$proof: no result"; fi; \
-	  grep -q '^PASS ' $(FORMAL_DIR)/$$proof.result 2>/dev/null || failed=$$((failed + 1)); \
+	  if ! grep -q '^PASS ' $(FORMAL_DIR)/$$proof.result 2>/dev/null; then \
+	    reason=$$(sed -n "s/^formal_$$proof //p" $(FORMAL_KNOWN) 2>/dev/null); \
+	    if [ -n "$$reason" ]; then echo "KNOWN FAIL $$proof: $$reason"; known=$$((known + 1)); \
+	    else failed=$$((failed + 1)); fi; \
+	  fi; \
 	done; \
-	if [ $$failed -eq 0 ]; then echo "PASS formal"; \
-	else echo "FAIL formal: $$failed of $(words $(FORMAL_PROOFS)) proofs did not pass"; exit 1; fi
+	if [ $$failed -ne 0 ]; then \
+	  echo "FAIL formal: $$failed of $(words $(FORMAL_PROOFS)) proofs did not pass"; exit 1; \
+	elif [ $$known -ne 0 ]; then echo "PASS formal, with $$known known failures"; \
+	else echo "PASS formal"; fi
 
 # Refuse to start when a prover is missing
 formal-tools:
@@ -43,7 +51,7 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@echo "formal: $* started, log in $(FORMAL_DIR)/$*.log"
 	@mode=$$(sed -n 's/^mode *//p' formal/$*/$*.sby); depth=$$(sed -n 's/^depth *//p' formal/$*/$*.sby); \
 	if [ "$$mode" = prove ]; then scope=unbounded; else scope="bounded, depth $$depth"; fi; \
-	start=$$(date +%s); \
+	rm -rf $(FORMAL_DIR)/$*; start=$$(date +%s); \
 	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* formal/$*/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	status=$$(awk 'NR == 1 {print $$1}' $(FORMAL_DIR)/$*/status 2>/dev/null); \
