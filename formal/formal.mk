@@ -7,7 +7,7 @@ SBY ?= sby
 FORMAL_PROOFS := decision_latency flight_fifo flight_code atomic_commit live_dead watchdog_progress tmr_upset
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS ?= $(shell nproc)
-FORMAL_TIMEOUT ?= 1500
+FORMAL_TIMEOUT ?= 600
 FORMAL_KNOWN ?= dv/known_failures.txt
 FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla timeout
 
