@@ -286,33 +286,15 @@ module trigger_harness #(
     end
   endgenerate
 
-  // Select the head and write slots with a loop, because an indexed part-select leaves
-  // undefined bits that the AIG flow refuses
-  reg [PTR_W-1:0] head_behind;
-  reg head_used;
-  reg write_used;
-  integer slot;
-
-  always @(*) begin
-    head_behind = 0;
-    head_used   = 1'b0;
-    write_used  = 1'b0;
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      if (rd_ptr == slot[PTR_W-1:0]) begin
-        head_behind = behind_reg[slot*PTR_W+:PTR_W];
-        head_used   = used_reg[slot];
-      end
-      if (wr_ptr == slot[PTR_W-1:0]) write_used = used_reg[slot];
-    end
-  end
+  wire [PTR_W-1:0] head_behind = behind_reg[rd_ptr*PTR_W+:PTR_W];
 
   // Pointer and decoder facts: the pointers and level agree, and the decoders pass the
   // head words unchanged
   wire [8:0] flight_ok = {
     level[PTR_W-1:0] == wr_ptr - rd_ptr,
     level <= DEPTH,
-    head_used == (level != 0),
-    !write_used || level == DEPTH,
+    used_reg[rd_ptr] == (level != 0),
+    !used_reg[wr_ptr] || level == DEPTH,
     level == 0 || {1'b0, head_behind} == level - 1'b1,
     &slot_link_ok,
     !head_valid || u_dut.head_t0_early == head_code[SUM_W+:T0_W],
