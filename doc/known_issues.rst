@@ -9,16 +9,30 @@ them apart.
 Verification
 ------------
 
-- The formal proof ``flight_fifo`` is bounded at 120 cycles, which reaches
-  about 60 events in flight, not the worst case of 127 near cycle 256. The
-  queue's never-full rule at full occupancy is shown only by simulation
-  (``trigger_latency`` reaches 127) and by the assertion in the trigger
-  checker.
-- The formal proof ``decision_latency`` is bounded at 100 cycles and fixes
-  L = 96, W = 1, a zero summary and no neural data. Symbolic latency and
-  window sizes did not finish in reasonable time.
-- The watchdog proof uses timeouts of 4 to 8 cycles, below the specified
-  minimum of 64, to stay small.
+- The unbounded trigger proofs ``flight_code``, ``flight_fifo`` and
+  ``decision_latency`` (the queue never full at any occupancy, and exactly one
+  decision at t0 + L for any L and W) were not decided at the shipped queue
+  depth of 128: the solver had not finished after about ten minutes of
+  processor time per part. The same harness proves all three parts on copies
+  of the trigger with the queue cut to 8 and to 32 entries, which checks the
+  invariants but is not a proof of the product. The run time grew about ten
+  to thirty times from 8 to 32 entries. The three proofs stay in
+  ``make formal``, time out after 600 s and are listed in
+  ``dv/known_failures.txt``. Until they close, the never-full rule at full
+  occupancy and the decision timing are shown only by simulation
+  (``trigger_latency`` reaches 127 entries and ``formal_props_teamsim`` 125)
+  and by the checker assertions. They replace the earlier bounded trigger
+  proofs (L = 96 for 100 cycles, L = 255 for 120 cycles). A bounded run of the
+  new harness with every part checked reached only 12 of 100 cycles in the
+  time tried.
+- ``make formal`` took 10 minutes on 8 cores of a shared machine, because the
+  three unbounded trigger proofs run until their time limit of 600 s. On 2
+  cores they run two at a time, so about 20 minutes are expected, which was
+  not measured. The other proofs took 73 s together on two cores.
+- The trigger proofs leave out upsets in the in-flight queue and changes of L
+  or W while events are in flight.
+- The watchdog proof holds the timeout constant through a run and leaves out a
+  timeout of 0, which acts as 1.
 - No 32-bit event or class counter can wrap in simulation time. Counter wrap
   is tested by writing near-wrap values into all three copies of a counter in
   the ``counters`` unit test, and the top-level ``tb_counter_wrap`` case wraps
