@@ -26,6 +26,7 @@ PREBUILD :=
 -include sw/sw.mk
 -include formal/formal.mk
 -include tools/tb_team.mk
+-include tools/formal_sim.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab clean
 
@@ -88,7 +89,7 @@ clean:
 
 # Continuous integration: the README's test command
 .PHONY: ci
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # One-line RTL mutants of the units that have joined CI
 .PHONY: mutants
