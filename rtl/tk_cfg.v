@@ -163,8 +163,10 @@ module tk_cfg #(
 );
 
   `include "tk_cfg_map.vh"
+  `include "tk_secded_width.vh"
 
   localparam IW = `TK_CFG_INDEX_W;
+  localparam CODE_W = 32 + tk_secded_chk_w(32);
   localparam WORDS = `TK_CFG_WORDS;
   localparam N_RO = 2 * N_TILES;
 
@@ -184,6 +186,21 @@ module tk_cfg #(
   wire [              15:0] sh_corrected;
   wire [              15:0] sh_uncorrectable;
   wire                      sh_error_seen;
+  wire [        CODE_W-1:0] sh_rd_code;
+  wire                      host_rd_valid;
+  wire                      host_rd_double;
+
+  // Scrubber signals
+  wire                      scrub_sh_en;
+  wire                      scrub_sh_we;
+  wire [            IW-1:0] scrub_sh_index;
+  wire [        CODE_W-1:0] scrub_sh_code;
+  wire                      scrub_result;
+  wire                      scrub_double;
+  wire                      scrub_fault;
+  wire [              15:0] scrub_corrected;
+  wire [              15:0] scrub_uncorrectable;
+  wire                      scrub_legal;
 
   // Commit engine signals
   wire                      host_req;
@@ -226,6 +243,8 @@ module tk_cfg #(
   wire [              31:0] nn_rdata_hi;
   wire [              31:0] nn_wstatus;
   wire                      ctrl_nn_hold;
+  wire                      apb_state_ok;
+  wire                      commit_step_ok;
 
   // APB slave
   tk_cfg_apb #(
@@ -261,7 +280,7 @@ module tk_cfg #(
       .sh_we_o           (apb_sh_we),
       .sh_index_o        (apb_sh_index),
       .sh_wdata_o        (apb_sh_wdata),
-      .sh_rd_valid_i     (sh_rd_valid),
+      .sh_rd_valid_i     (host_rd_valid),
       .sh_rd_data_i      (sh_rd_data),
       .commit_req_o      (host_req),
       .nn_hold_o         (ctrl_nn_hold),
@@ -290,7 +309,8 @@ module tk_cfg #(
       .nn_wdata_hi_o     (nn_wdata_hi),
       .nn_rdata_lo_o     (nn_rdata_lo),
       .nn_rdata_hi_o     (nn_rdata_hi),
-      .nn_wstatus_o      (nn_wstatus)
+      .nn_wstatus_o      (nn_wstatus),
+      .state_ok_o        (apb_state_ok)
   );
 
   // Field masks of the addressed shadow word
@@ -340,6 +360,7 @@ module tk_cfg #(
       .cfg_crc_i             (cfg_crc),
       .commit_count_i        ({mask_count, host_count}),
       .cfg_ecc_i             ({sh_uncorrectable, sh_corrected}),
+      .shadow_scrub_i        ({scrub_uncorrectable, scrub_corrected}),
       .nn_waddr_i            (nn_waddr),
       .nn_wdata_lo_i         (nn_wdata_lo),
       .nn_wdata_hi_i         (nn_wdata_hi),
@@ -403,29 +424,69 @@ module tk_cfg #(
 
   assign rate_rd_addr_o = reg_hm_readout;
 
-  // Shadow memory, owned by the engine during init, check and copy
-  wire sh_en = eng_sh_en | apb_sh_en;
-  wire sh_we = eng_sh_en ? eng_sh_we : apb_sh_we;
-  wire [IW-1:0] sh_index = eng_sh_en ? eng_sh_index : apb_sh_index;
+  // Shadow memory port: the commit engine first, then the host, and the
+  // scrubber only in a cycle that both leave free
+  wire port_busy = eng_sh_en | apb_sh_en;
+  wire sh_en = port_busy | scrub_sh_en;
+  wire sh_we = eng_sh_en ? eng_sh_we : (apb_sh_en ? apb_sh_we : scrub_sh_we);
+  wire [IW-1:0] sh_index = eng_sh_en ? eng_sh_index : (apb_sh_en ? apb_sh_index : scrub_sh_index);
   wire [31:0] sh_wdata = eng_sh_en ? eng_sh_wdata : apb_sh_wdata;
+  wire sh_code_we = ~port_busy & scrub_sh_we;
 
-  tk_cfg_shadow u_shadow (
+  tk_cfg_shadow #(
+      .CODE_W(CODE_W)
+  ) u_shadow (
       .clk            (clk),
       .rst_n          (rst_n),
       .en_i           (sh_en),
       .we_i           (sh_we),
       .index_i        (sh_index),
       .wdata_i        (sh_wdata),
+      .code_we_i      (sh_code_we),
+      .code_i         (scrub_sh_code),
       .rd_valid_o     (sh_rd_valid),
       .rd_data_o      (sh_rd_data),
       .rd_single_o    (sh_rd_single),
       .rd_double_o    (sh_rd_double),
+      .rd_code_o      (sh_rd_code),
+      .scrub_result_i (scrub_result),
+      .scrub_double_i (scrub_double),
       .corrected_o    (sh_corrected),
       .uncorrectable_o(sh_uncorrectable),
       .error_seen_o   (sh_error_seen)
   );
 
-  assign ecc_fault_o = sh_rd_double;
+  // Hide the scrubber's read results from the host and the engine
+  assign host_rd_valid  = sh_rd_valid & ~scrub_result;
+  assign host_rd_double = sh_rd_double & ~scrub_result;
+
+  // Shadow scrubber
+  tk_cfg_scrub #(
+      .CODE_W(CODE_W)
+  ) u_scrub (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .local_rst_i    (local_rst_i),
+      .init_busy_i    (init_busy),
+      .port_busy_i    (port_busy),
+      .host_write_i   (apb_sh_en & apb_sh_we),
+      .host_index_i   (apb_sh_index),
+      .sh_en_o        (scrub_sh_en),
+      .sh_we_o        (scrub_sh_we),
+      .sh_index_o     (scrub_sh_index),
+      .sh_code_o      (scrub_sh_code),
+      .rd_single_i    (sh_rd_single),
+      .rd_double_i    (sh_rd_double),
+      .rd_code_i      (sh_rd_code),
+      .result_o       (scrub_result),
+      .double_o       (scrub_double),
+      .fault_o        (scrub_fault),
+      .corrected_o    (scrub_corrected),
+      .uncorrectable_o(scrub_uncorrectable),
+      .legal_o        (scrub_legal)
+  );
+
+  assign ecc_fault_o = host_rd_double | scrub_fault;
 
   // Commit engine
   tk_cfg_commit #(
@@ -447,9 +508,9 @@ module tk_cfg #(
       .sh_we_o           (eng_sh_we),
       .sh_index_o        (eng_sh_index),
       .sh_wdata_o        (eng_sh_wdata),
-      .sh_rd_valid_i     (sh_rd_valid),
+      .sh_rd_valid_i     (host_rd_valid),
       .sh_rd_data_i      (sh_rd_data),
-      .sh_rd_double_i    (sh_rd_double),
+      .sh_rd_double_i    (host_rd_double),
       .load_o            (load),
       .load_index_o      (load_index),
       .load_data_o       (load_data),
@@ -469,7 +530,8 @@ module tk_cfg #(
       .commit_time_o     (commit_time),
       .cfg_crc_o         (cfg_crc),
       .host_count_o      (host_count),
-      .mask_count_o      (mask_count)
+      .mask_count_o      (mask_count),
+      .step_ok_o         (commit_step_ok)
   );
 
   // Active set
@@ -501,9 +563,18 @@ module tk_cfg #(
       .cfg_crc_i  (cfg_crc),
       .rb_word_i  (rb_word),
       .index_o    (sweep_index),
-      .crc_fault_o(crc_fault_o),
-      .heartbeat_o(heartbeat_o)
+      .crc_fault_o(crc_fault_o)
   );
+
+  // Beat while every sequencer is legal and moving or in an allowed wait
+  reg heartbeat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || local_rst_i) heartbeat_reg <= 1'b0;
+    else heartbeat_reg <= scrub_legal & apb_state_ok & commit_step_ok;
+  end
+
+  assign heartbeat_o = heartbeat_reg;
 
   // Global fields
   localparam integer IDX_MODE = `TK_CFG_IDX(`TK_REG_MODE);

@@ -17,8 +17,8 @@ module tk_cfg_active #(
     input [               31:0] load_data_i,
     input                       load_keep_i,
 
-    input      [`TK_CFG_INDEX_W-1:0] rb_index_i,
-    output reg [               31:0] rb_word_o,
+    input  [`TK_CFG_INDEX_W-1:0] rb_index_i,
+    output [               31:0] rb_word_o,
 
     output [`TK_CFG_WORDS*32-1:0] words_o
 );
@@ -82,14 +82,25 @@ module tk_cfg_active #(
     end
   endgenerate
 
-  // Register the read-back word for the CRC, reading zero past the set
+  // Register the read-back word for the CRC, reading zero past the set. It is
+  // triplicated because the commit folds it into the CFG_CRC that it stores.
   localparam TABLE_WORDS = 1 << `TK_CFG_INDEX_W;
 
   wire [TABLE_WORDS*32-1:0] rb_table = {{((TABLE_WORDS - WORDS) * 32) {1'b0}}, words_o};
 
-  always @(posedge clk) begin
-    rb_word_o <= rb_table[32*rb_index_i+:32];
-  end
+  // Triplet mismatch flag, watched by the bound checker
+  wire unused_mismatch_rb_word;
+
+  tk_tmr_reg #(
+      .WIDTH(32)
+  ) u_rb_word (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (rb_table[32*rb_index_i+:32]),
+      .q_o       (rb_word_o),
+      .mismatch_o(unused_mismatch_rb_word)
+  );
 
   // N_OUT sizes no field of the set
   wire unused_ok = &{1'b0, N_OUT[0]};

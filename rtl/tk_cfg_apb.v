@@ -77,7 +77,8 @@ module tk_cfg_apb #(
     output [31:0] nn_wdata_hi_o,
     output [31:0] nn_rdata_lo_o,
     output [31:0] nn_rdata_hi_o,
-    output [31:0] nn_wstatus_o
+    output [31:0] nn_wstatus_o,
+    output        state_ok_o
 );
 
   localparam AW = `TK_APB_ADDR_W;
@@ -328,6 +329,8 @@ module tk_cfg_apb #(
   assign nn_rdata_lo_o = nn_rdata_lo_reg;
   assign nn_rdata_hi_o = {{(32 - HI_W) {1'b0}}, nn_rdata_hi_reg};
   assign nn_wstatus_o = {30'd0, nn_wstatus_reg};
+
+  assign state_ok_o = (state_reg <= ST_RESP);
 
   wire unused_ok = &{1'b0, s_apb_penable, unit_rst_i};
 

@@ -32,9 +32,9 @@ module tk_cfg_commit #(
     output reg [               31:0] load_data_o,
     output reg                       load_keep_o,
 
-    output                           rb_own_o,
-    output reg [`TK_CFG_INDEX_W-1:0] rb_index_o,
-    input      [               31:0] rb_word_i,
+    output                       rb_own_o,
+    output [`TK_CFG_INDEX_W-1:0] rb_index_o,
+    input  [               31:0] rb_word_i,
 
     output commit_inhibit_o,
     output flush_o,
@@ -48,7 +48,8 @@ module tk_cfg_commit #(
     output [31:0] commit_time_o,
     output [31:0] cfg_crc_o,
     output [`TK_SMALL_CNT_W-1:0] host_count_o,
-    output [`TK_SMALL_CNT_W-1:0] mask_count_o
+    output [`TK_SMALL_CNT_W-1:0] mask_count_o,
+    output step_ok_o
 );
 
   localparam IW = `TK_CFG_INDEX_W;
@@ -276,29 +277,49 @@ module tk_cfg_commit #(
   assign sh_index_o = step_q;
   assign sh_wdata_o = issue_default;
 
-  // CRC of the words read back from the active set
-  reg  [31:0] crc_reg;
+  // CRC of the words read back from the active set, triplicated with its
+  // read-back index, because an upset in either during a copy stores a wrong
+  // CFG_CRC and the sweep then forces a safe load
+  wire [31:0] crc_q;
   wire [31:0] crc_step_value;
+  wire [IW-1:0] rb_index_d;
+  wire unused_mismatch_crc;
+  wire unused_mismatch_rb_index;
 
   tk_cfg_crc u_crc (
-      .crc_i (crc_reg),
+      .crc_i (crc_q),
       .data_i(rb_word_i),
       .crc_o (crc_step_value)
   );
 
-  always @(posedge clk) begin
-    if (step_q == 0) crc_reg <= 32'hFFFF_FFFF;
-    else if (crc_step) crc_reg <= crc_step_value;
-  end
+  tk_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE(32'hFFFF_FFFF)
+  ) u_copy_crc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    ((step_q == 0) | crc_step),
+      .d_i       ((step_q == 0) ? 32'hFFFF_FFFF : crc_step_value),
+      .q_o       (crc_q),
+      .mismatch_o(unused_mismatch_crc)
+  );
 
   assign rb_own_o = st_init | word_copy;
+
   // Register the read-back index one step ahead, so the wide multiplexer starts from a flop
-  always @(posedge clk) begin
-    if (!rst_n) rb_index_o <= {IW{1'b0}};
-    else if (step_q >= READBACK_DELAY - 1 && step_q <= LAST_WORD + READBACK_DELAY - 1)
-      rb_index_o <= step_q - (READBACK_DELAY - 1'b1);
-    else rb_index_o <= {IW{1'b0}};
-  end
+  assign rb_index_d = (step_q >= READBACK_DELAY - 1 && step_q <= LAST_WORD + READBACK_DELAY - 1) ?
+      step_q - (READBACK_DELAY - 1'b1) : {IW{1'b0}};
+
+  tk_tmr_reg #(
+      .WIDTH(IW)
+  ) u_rb_index (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (rb_index_d),
+      .q_o       (rb_index_o),
+      .mismatch_o(unused_mismatch_rb_index)
+  );
 
   // Load the active set one word a cycle
   always @(posedge clk) begin
@@ -346,7 +367,7 @@ module tk_cfg_commit #(
         if (step_q == INIT_LAST) begin
           state_d   = ST_IDLE;
           step_d    = 0;
-          cfg_crc_d = ~crc_reg;
+          cfg_crc_d = ~crc_q;
         end
       end
 
@@ -427,7 +448,7 @@ module tk_cfg_commit #(
         state_d = ST_SETTLE;
         step_d = 0;
         commit_time_d = {elapsed_high_q, timebase_i};
-        if (seq_host_q || seq_safe_q) cfg_crc_d = ~crc_reg;
+        if (seq_host_q || seq_safe_q) cfg_crc_d = ~crc_q;
       end
 
       default: begin
@@ -457,6 +478,22 @@ module tk_cfg_commit #(
   assign cfg_crc_o = cfg_crc_q;
   assign host_count_o = host_count_q;
   assign mask_count_o = mask_count_q;
+
+  // A step past the last of its state means the sequence has stopped moving
+  reg step_ok;
+
+  always @(*) begin
+    case (state_q)
+      ST_INIT: step_ok = (step_q <= INIT_LAST);
+      ST_CHECK: step_ok = (step_q <= CHECK_LAST);
+      ST_INHIBIT: step_ok = (step_q <= INHIBIT_LAST);
+      ST_COPY: step_ok = (step_q <= COPY_LAST);
+      ST_SETTLE: step_ok = (step_q <= SETTLE_LAST);
+      default: step_ok = (step_q == 0);
+    endcase
+  end
+
+  assign step_ok_o = step_ok;
 
   wire unused_ok = &{1'b0, issue_mask};
 

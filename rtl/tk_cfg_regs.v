@@ -19,6 +19,7 @@ module tk_cfg_regs #(
     input [31:0] cfg_crc_i,
     input [31:0] commit_count_i,
     input [31:0] cfg_ecc_i,
+    input [31:0] shadow_scrub_i,
     input [31:0] nn_waddr_i,
     input [31:0] nn_wdata_lo_i,
     input [31:0] nn_wdata_hi_i,
@@ -284,6 +285,7 @@ module tk_cfg_regs #(
         `TK_REG_COMMIT_COUNT: rdata_o = commit_count_i;
         `TK_REG_CFG_ECC: rdata_o = cfg_ecc_i;
         `TK_REG_CNT_SNAP: writable_o = 1'b1;
+        `TK_REG_SHADOW_SCRUB: rdata_o = shadow_scrub_i;
         default: readable_o = 1'b0;
       endcase
     end else if (aligned && page_counters) begin

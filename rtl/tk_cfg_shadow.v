@@ -2,7 +2,9 @@
 
 `include "tk_defs.vh"
 
-module tk_cfg_shadow (
+module tk_cfg_shadow #(
+    parameter CODE_W = 39
+) (
     input clk,
     input rst_n,
 
@@ -10,11 +12,17 @@ module tk_cfg_shadow (
     input                       we_i,
     input [`TK_CFG_INDEX_W-1:0] index_i,
     input [               31:0] wdata_i,
+    input                       code_we_i,
+    input [         CODE_W-1:0] code_i,
 
-    output reg        rd_valid_o,
-    output reg [31:0] rd_data_o,
-    output reg        rd_single_o,
-    output reg        rd_double_o,
+    output reg              rd_valid_o,
+    output reg [      31:0] rd_data_o,
+    output reg              rd_single_o,
+    output                  rd_double_o,
+    output reg [CODE_W-1:0] rd_code_o,
+
+    input scrub_result_i,
+    input scrub_double_i,
 
     output [`TK_SMALL_CNT_W-1:0] corrected_o,
     output [`TK_SMALL_CNT_W-1:0] uncorrectable_o,
@@ -24,7 +32,12 @@ module tk_cfg_shadow (
   `include "tk_secded_width.vh"
 
   localparam DATA_W = 32;
-  localparam CODE_W = DATA_W + tk_secded_chk_w(DATA_W);
+
+  generate
+    if (CODE_W != DATA_W + tk_secded_chk_w(DATA_W)) begin : g_bad_code_w
+      $error("tk_cfg_shadow needs CODE_W equal to the SEC-DED code width of 32 bits");
+    end
+  endgenerate
   localparam DEPTH = 512;
   localparam CNT_W = `TK_SMALL_CNT_W;
 
@@ -48,7 +61,7 @@ module tk_cfg_shadow (
       .en_i   (en_i),
       .we_i   (we_i),
       .addr_i (index_i),
-      .wdata_i(write_code),
+      .wdata_i(code_we_i ? code_i : write_code),
       .rdata_o(ram_rdata)
   );
 
@@ -75,6 +88,7 @@ module tk_cfg_shadow (
   wire [DATA_W-1:0] dec_data;
   wire              dec_single;
   wire              dec_double;
+  wire [CODE_W-1:0] dec_code;
 
   tk_secded_dec #(
       .DATA_W(DATA_W)
@@ -85,21 +99,47 @@ module tk_cfg_shadow (
       .double_err_o(dec_double)
   );
 
+  // Re-encode the corrected word for a scrub write-back
+  tk_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_reenc (
+      .data_i(dec_data),
+      .code_o(dec_code)
+  );
+
+  // Keep two copies of the uncorrectable flag and report only when they agree,
+  // because this flag raises a fault and a safe load on its own
+  (* keep *)
+  reg double_reg;
+  (* keep *)
+  reg double_copy_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_valid_o  <= 1'b0;
+      rd_valid_o <= 1'b0;
       rd_single_o <= 1'b0;
-      rd_double_o <= 1'b0;
+      double_reg <= 1'b0;
+      double_copy_reg <= 1'b0;
     end else begin
-      rd_valid_o  <= read_d2_reg;
+      rd_valid_o <= read_d2_reg;
       rd_single_o <= read_d2_reg & dec_single & ~dec_double;
-      rd_double_o <= read_d2_reg & dec_double;
+      double_reg <= read_d2_reg & dec_double;
+      double_copy_reg <= read_d2_reg & dec_double;
     end
   end
 
+  assign rd_double_o = double_reg & double_copy_reg;
+
   always @(posedge clk) begin
-    if (read_d2_reg) rd_data_o <= dec_data;
+    if (read_d2_reg) begin
+      rd_data_o <= dec_data;
+      rd_code_o <= dec_code;
+    end
   end
+
+  // Scrub reads count in their own register
+  wire             host_single = rd_single_o & ~scrub_result_i;
+  wire             host_double = rd_double_o & ~scrub_result_i;
 
   // Count corrected and uncorrectable reads
   wire [CNT_W-1:0] corrected_q;
@@ -117,7 +157,7 @@ module tk_cfg_shadow (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       (corrected_q + {{(CNT_W - 1) {1'b0}}, rd_single_o}),
+      .d_i       (corrected_q + {{(CNT_W - 1) {1'b0}}, host_single}),
       .q_o       (corrected_q),
       .mismatch_o(unused_mismatch_corrected)
   );
@@ -128,7 +168,7 @@ module tk_cfg_shadow (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       (uncorrectable_q + {{(CNT_W - 1) {1'b0}}, rd_double_o}),
+      .d_i       (uncorrectable_q + {{(CNT_W - 1) {1'b0}}, host_double}),
       .q_o       (uncorrectable_q),
       .mismatch_o(unused_mismatch_uncorrectable)
   );
@@ -139,7 +179,7 @@ module tk_cfg_shadow (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       (seen_q | rd_double_o),
+      .d_i       (seen_q | host_double | scrub_double_i),
       .q_o       (seen_q),
       .mismatch_o(unused_mismatch_seen)
   );

@@ -12,29 +12,37 @@ module tk_cfg_sweep (
     input [31:0] cfg_crc_i,
     input [31:0] rb_word_i,
 
-    output reg [`TK_CFG_INDEX_W-1:0] index_o,
-    output reg                       crc_fault_o,
-    output reg                       heartbeat_o
+    output [`TK_CFG_INDEX_W-1:0] index_o,
+    output                       crc_fault_o
 );
 
   localparam IW = `TK_CFG_INDEX_W;
   localparam [IW-1:0] LAST_WORD = `TK_CFG_WORDS - 1;
-  localparam HEARTBEAT_W = 5;
+  localparam CTRL_W = 2 * IW + 6;
+  localparam [CTRL_W-1:0] CTRL_RESET = {{(2 * IW) {1'b0}}, 6'b000010};
 
-  wire          sweep_reset = ~rst_n | local_rst_i;
+  // Word in the read-back register and who selected it, triplicated, because
+  // an upset position would fold a wrong word into two passes in a row
+  wire [IW-1:0] index_q;
+  wire [IW-1:0] word_index_q;
+  wire          word_valid_q;
+  wire          word_own_q;
+  wire          clean_q;
+  wire          mismatch_q;
+  wire          armed_q;
+  wire          fault_q;
+  reg           mismatch_d;
+  reg           armed_d;
 
-  // Word in the read-back register and who selected it
-  reg  [IW-1:0] word_index_reg;
-  reg           word_valid_reg;
-  reg           word_own_reg;
+  // Triplet mismatch flag, watched by the bound checker
+  wire          unused_mismatch_control;
+
+  // The running CRC spoils at most one pass, which the two-pass rule absorbs
   reg  [  31:0] crc_reg;
-  reg           clean_reg;
-  reg           mismatch_reg;
-  reg           armed_reg;
 
-  wire [IW-1:0] index_next = (index_o == LAST_WORD) ? {IW{1'b0}} : index_o + 1'b1;
-  wire          first_word = (word_index_reg == {IW{1'b0}});
-  wire          last_word = (word_index_reg == LAST_WORD);
+  wire [IW-1:0] index_next = (index_q == LAST_WORD) ? {IW{1'b0}} : index_q + 1'b1;
+  wire          first_word = (word_index_q == {IW{1'b0}});
+  wire          last_word = (word_index_q == LAST_WORD);
   wire [  31:0] crc_base = first_word ? 32'hFFFF_FFFF : crc_reg;
   wire [  31:0] crc_next;
 
@@ -45,47 +53,54 @@ module tk_cfg_sweep (
   );
 
   // A pass counts only if the commit engine never borrowed the read-back port
-  wire clean_next = (first_word | clean_reg) & ~word_own_reg & ~init_busy_i;
-  wire pass_end = word_valid_reg & last_word;
+  wire clean_next = (first_word | clean_q) & ~word_own_q & ~init_busy_i;
+  wire pass_end = word_valid_q & last_word;
   wire pass_mismatch = pass_end & clean_next & (~crc_next != cfg_crc_i);
   wire pass_match = pass_end & clean_next & (~crc_next == cfg_crc_i);
+  wire sweep_reset = ~rst_n | local_rst_i;
 
-  always @(posedge clk) begin
-    if (sweep_reset) begin
-      index_o <= {IW{1'b0}};
-      word_index_reg <= {IW{1'b0}};
-      word_valid_reg <= 1'b0;
-      word_own_reg <= 1'b0;
-      crc_reg <= 32'hFFFF_FFFF;
-      clean_reg <= 1'b0;
-      mismatch_reg <= 1'b0;
-      armed_reg <= 1'b1;
-      crc_fault_o <= 1'b0;
-      heartbeat_o <= 1'b0;
-    end else begin
-      index_o <= index_next;
-      word_index_reg <= index_o;
-      word_valid_reg <= 1'b1;
-      word_own_reg <= own_i;
-      heartbeat_o <= (index_next[HEARTBEAT_W-1:0] == {HEARTBEAT_W{1'b0}});
-      crc_fault_o <= 1'b0;
-      if (word_valid_reg) begin
-        crc_reg   <= crc_next;
-        clean_reg <= clean_next;
-      end
-
-      // Report a mismatch seen on two passes in a row, once until a pass matches
-      if (pass_match) begin
-        mismatch_reg <= 1'b0;
-        armed_reg <= 1'b1;
-      end else if (pass_mismatch) begin
-        mismatch_reg <= 1'b1;
-        if (mismatch_reg && armed_reg) begin
-          crc_fault_o <= 1'b1;
-          armed_reg   <= 1'b0;
-        end
-      end
+  // Report a mismatch seen on two passes in a row, once until a pass matches
+  always @(*) begin
+    mismatch_d = mismatch_q;
+    armed_d = armed_q;
+    if (pass_match) begin
+      mismatch_d = 1'b0;
+      armed_d = 1'b1;
+    end else if (pass_mismatch) begin
+      mismatch_d = 1'b1;
+      if (mismatch_q) armed_d = 1'b0;
     end
   end
+
+  tk_tmr_reg #(
+      .WIDTH      (CTRL_W),
+      .RESET_VALUE(CTRL_RESET)
+  ) u_control (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_i(1'b1),
+      .d_i(local_rst_i ? CTRL_RESET : {
+        index_next,
+        index_q,
+        1'b1,
+        own_i,
+        word_valid_q ? clean_next : clean_q,
+        mismatch_d,
+        armed_d,
+        pass_mismatch & mismatch_q & armed_q
+      }),
+      .q_o({
+        index_q, word_index_q, word_valid_q, word_own_q, clean_q, mismatch_q, armed_q, fault_q
+      }),
+      .mismatch_o(unused_mismatch_control)
+  );
+
+  always @(posedge clk) begin
+    if (sweep_reset) crc_reg <= 32'hFFFF_FFFF;
+    else if (word_valid_q) crc_reg <= crc_next;
+  end
+
+  assign index_o = index_q;
+  assign crc_fault_o = fault_q;
 
 endmodule

@@ -9,6 +9,7 @@ rtl/tk_cfg_commit.v
 rtl/tk_cfg_crc.v
 rtl/tk_cfg_defaults.v
 rtl/tk_cfg_regs.v
+rtl/tk_cfg_scrub.v
 rtl/tk_cfg_shadow.v
 rtl/tk_cfg_sweep.v
 rtl/tk_coinc.v

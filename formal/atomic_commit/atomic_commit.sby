@@ -6,7 +6,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -DTK_PROOF -I. tk_cfg.v tk_cfg_active.v tk_cfg_apb.v tk_cfg_check.v tk_cfg_commit.v tk_cfg_crc.v tk_cfg_defaults.v tk_cfg_regs.v tk_cfg_shadow.v tk_cfg_sweep.v tk_crc32.v tk_secded_enc.v tk_secded_dec.v tk_ram_sp.v tk_tmr_reg.v atomic_commit_sram.sv atomic_commit_harness.sv --top atomic_commit_harness
+read_slang -DTK_PROOF -I. tk_cfg.v tk_cfg_active.v tk_cfg_apb.v tk_cfg_check.v tk_cfg_commit.v tk_cfg_crc.v tk_cfg_defaults.v tk_cfg_regs.v tk_cfg_scrub.v tk_cfg_shadow.v tk_cfg_sweep.v tk_crc32.v tk_secded_enc.v tk_secded_dec.v tk_ram_sp.v tk_tmr_reg.v atomic_commit_sram.sv atomic_commit_harness.sv --top atomic_commit_harness
 prep -top atomic_commit_harness
 setundef -undriven -anyseq
 
@@ -22,6 +22,7 @@ rtl/tk_cfg_commit.v
 rtl/tk_cfg_crc.v
 rtl/tk_cfg_defaults.v
 rtl/tk_cfg_regs.v
+rtl/tk_cfg_scrub.v
 rtl/tk_cfg_shadow.v
 rtl/tk_cfg_sweep.v
 rtl/tk_crc32.v
