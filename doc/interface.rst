@@ -600,7 +600,51 @@ CFG_CRC holds the CRC-32 (as for messages) of the active set, taken as the 448
 shadow words in index order with reserved bits and unmapped words as zero. It
 is computed during each copy, and recomputed continuously from the active set.
 A mismatch is reported as a configuration fault once the CRC of two sweeps in a
-row differs from CFG_CRC, and again only after a sweep has matched.
+row differs from CFG_CRC, and again only after a sweep has matched. The copy
+CRC, the read-back word and the sweep's position are triplicated, so a single
+upset in them never raises CFG_CRC.
+
+Shadow scrubber
+^^^^^^^^^^^^^^^
+
+The scrubber reads the shadow words in index order, 0 to 447 and around again,
+and writes a word with a single-bit error back corrected. It uses only cycles in
+which neither the commit engine nor the host uses the shadow RAM, so it never
+delays a commit step or an APB access. It is stopped during INIT.
+
+Word i is read in the first free cycle r at or after its due cycle c. Its
+result is judged at r + 3. A word without error, an uncorrectable word and a
+dropped result make the next word due at r + 4. A corrected word is written
+back in the first free cycle w at or after r + 4, and the next word is due at
+w + 1. Word 0 is due in the first cycle after INIT and in the first cycle after
+a local reset of CFG.
+
+With the RAM otherwise idle, a full sweep therefore takes 1792 cycles, plus
+one cycle for each word written back. Every cycle in which the host or the
+commit engine uses the RAM while the scrubber waits to read or to write delays
+the sweep by one more cycle. A host commit check or copy uses 341 of its
+cycles in this way.
+
+Two upsets that hit one word at different times are both corrected when a
+scrub visit falls between them. Two upsets in one word between two visits of
+it, that is within one sweep period, make the word uncorrectable. This is the
+residual limit of the shadow set. The scrubber does not write an uncorrectable
+word back. It counts it in SHADOW_SCRUB[31:16] at every visit, sets STATUS[8],
+and raises a CFG_ECC fault (unit CFG) at the first visit, which leads to a safe
+load. It then raises no further CFG_ECC fault until the host writes the
+reported word. A host commit refuses the word at its check until it is
+rewritten.
+
+SHADOW_SCRUB[15:0] counts the write-backs. Both halves wrap at 2^16, are kept
+through a local reset of CFG, and are cleared by the global reset. Scrub reads
+do not count in CFG_ECC, which counts host and commit reads only.
+
+A scrub in progress yields to a commit. The commit engine takes every shadow
+cycle it needs, and a scrub read or write-back waits for the next free cycle.
+A scrub read already issued completes and is judged while the commit runs.
+A pending write-back stays valid, because the host cannot write the shadow set
+until the copy ends, and the check and copy read the corrected value of the
+word whether the write-back lands before or after them.
 
 A cross-word range check (TIME_TOLERANCE, HM_HOT_OFF, HM_DEAD_OFF) refuses the
 later word, and COMMIT_REFUSED reports the first refused word. Unmapped
@@ -676,6 +720,22 @@ cycles, the watchdog holds it in local reset for 16 cycles and then lets it
 settle for 128 cycles, and logs a WATCHDOG fault. Its timer restarts when the
 settle ends.
 
+=====  ========================================================  ========================================================
+Unit   Beats when                                                May wait
+=====  ========================================================  ========================================================
+CFG    in every cycle after one in which the scrubber and the    scrubber for a free shadow cycle or the end of INIT,
+       APB slave are in legal states and the commit engine's     APB slave for the host, a held shadow access or a
+       step count lies within the length of its step             health or weight answer, commit engine idle or in the
+                                                                 drain
+=====  ========================================================  ========================================================
+
+An illegal scrubber or APB state, or a commit step past its last, stops the
+CFG heartbeat. The scrubber holds an illegal state until a local reset of CFG
+clears it. The APB slave returns to idle from an illegal state by itself. The
+commit engine is kept through a local reset, so a step past its last is
+cleared by the step count itself, which wraps at 512 and then runs the step to
+its end, or by the global reset.
+
 ===  ===========  =============================================================
 ID   Unit         What a local reset clears
 ===  ===========  =============================================================
@@ -687,7 +747,7 @@ ID   Unit         What a local reset clears
 5    L1           Membranes and layer-1 control; ticks carry NEURAL_HELD until it settles
 6    L2           Membranes and layer-2 control; ticks carry NEURAL_HELD until it settles
 7    TRIGGER      Engines, prescale use, busy and the running accept deadtime; the in-flight events and their decision timer are kept and decided DEAD
-8    CFG          The APB slave and the CRC sweep; the active set and the commit engine are kept. PREADY stays low
+8    CFG          The APB slave, the CRC sweep and the scrubber's position, with a pending write-back; the active set, the shadow set, the commit engine and the scrub counts are kept. PREADY stays low
 9    EVT_OUT      The message sequencer; the message queue and the output register are kept, so a cut message is closed and sent again
 ===  ===========  =============================================================
 
@@ -775,7 +835,8 @@ Offset   Name          Acc   Fields
 0x0010   COMMIT_TIME   RO    ELAPSED[31:0] at the flush cycle of the last sequence
 0x0014   CFG_CRC       RO    CRC-32 of the active set
 0x0018   COMMIT_COUNT  RO    [15:0] host commits applied, [31:16] mask updates applied
-0x001C   CFG_ECC       RO    [15:0] corrected shadow reads, [31:16] uncorrectable shadow reads
+0x001C   CFG_ECC       RO    [15:0] corrected host and commit reads of the shadow set, [31:16] uncorrectable ones
+0x0024   SHADOW_SCRUB  RO    [15:0] words written back by the scrubber, [31:16] uncorrectable words found by the scrubber
 0x0020   CNT_SNAP      WO    Any write captures ELAPSED, LIVE, DEAD and the time tag
 =======  ============  ====  ============================================================
 
@@ -1054,6 +1115,12 @@ Counter read in a cycle that updates it         Returns the value before the upd
 Fault push and pop in one cycle                 Both take effect; a full log accepts the push
 Mask log push and pop in one cycle              As the fault log
 Host weight write and scrub of one row          The host write is kept, the write-back is dropped
+Host shadow write during a scrub of the word    From the scrub read r to the write-back w, the host write is kept and the write-back dropped. The word is judged again at its next visit
+Host shadow read before a scrub write-back      Returns the corrected word and counts in CFG_ECC. The write-back still follows
+Commit check or copy and scrub of one word      Order free. Both read the corrected value, so the check and the active set are unaffected
+Host write, write-back and copy of one word     Cannot meet. The host write is held until the copy ends, and the write-back takes a free cycle of the copy
+Local reset of CFG during a scrub               The result and any write-back are dropped, and the scrubber restarts at word 0
+Uncorrectable word met by several readers       Each host read and commit check raises CFG_ECC, the scrubber only at its first visit
 Host weight read of a row being corrected       Returns the corrected row with NN_WSTATUS[0] set
 NN_HOLD cleared during a weight write           The accepted write completes
 PPS restart and mission time strobe, one cycle  The restart uses the older pending value, the new one stays pending
