@@ -19,6 +19,9 @@ module tk_cfg_chk (
     input heartbeat_o,
     input eng_sh_en,
     input apb_sh_en,
+    input scrub_sh_en,
+    input scrub_sh_we,
+    input scrub_legal,
     input shadow_hold,
     input init_busy,
     input load,
@@ -65,6 +68,14 @@ module tk_cfg_chk (
   a_shadow_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(eng_sh_en && apb_sh_en))
   else $error("%m: engine and APB drive the shadow port together");
+
+  a_scrub_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) scrub_sh_en |-> !eng_sh_en && !apb_sh_en && !init_busy)
+  else $error("%m: scrubber used a shadow cycle that was not free");
+
+  a_scrub_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || local_rst_i) scrub_sh_en && !scrub_sh_we |=> !scrub_sh_en ##1 !scrub_sh_en ##1 !scrub_sh_en)
+  else $error("%m: scrubber accessed the shadow set with a read in flight");
 
   a_shadow_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apb_sh_en |-> !shadow_hold && !init_busy)
@@ -137,7 +148,7 @@ module tk_cfg_chk (
   ))
   else $error("%m: weight request dropped before its acknowledge");
 
-  // Heartbeat from the sweep
+  // Heartbeat, missing only while a stuck scrubber waits for its local reset
   integer since_beat;
 
   always @(posedge clk) begin
@@ -146,7 +157,7 @@ module tk_cfg_chk (
   end
 
   a_heartbeat :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || local_rst_i) since_beat < HEARTBEAT_MAX)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || local_rst_i || !scrub_legal) since_beat < HEARTBEAT_MAX)
   else $error("%m: no heartbeat for %0d cycles", HEARTBEAT_MAX);
 
   wire unused_ok = &{1'b0, wt_write_o, unit_rst_i};
@@ -170,6 +181,9 @@ bind tk_cfg tk_cfg_chk u_tk_cfg_chk (
     .heartbeat_o       (heartbeat_o),
     .eng_sh_en         (eng_sh_en),
     .apb_sh_en         (apb_sh_en),
+    .scrub_sh_en       (scrub_sh_en),
+    .scrub_sh_we       (scrub_sh_we),
+    .scrub_legal       (scrub_legal),
     .shadow_hold       (shadow_hold),
     .init_busy         (init_busy),
     .load              (load),

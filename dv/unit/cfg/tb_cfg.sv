@@ -301,6 +301,7 @@ module tb_cfg;
   bit expect_crc_fault = 0;
   longint last_heartbeat = 0;
   int heartbeat_gap_max = 0;
+  bit stuck_expected = 0;
 
   wire [8191:0] cfg_view_a = {
     cfg_mode,
@@ -688,6 +689,7 @@ module tb_cfg;
   endtask
 
   `include "tb_cfg_tests.svh"
+  `include "tb_cfg_scrub_tests.svh"
 
   initial begin
     int seed = 1;
@@ -708,9 +710,13 @@ module tb_cfg;
       "cfg_upset": test_upset();
       "cfg_crc_fault": test_crc_fault();
       "cfg_random": test_random();
+      "cfg_scrub": test_scrub();
+      "cfg_scrub_meet": test_scrub_meet();
+      "cfg_stuck": test_stuck();
+      "cfg_flop_upset": test_flop_upset();
       default: fail({"unknown test ", test_name});
     endcase
-    if (heartbeat_gap_max > 64) fail($sformatf("heartbeat gap of %0d cycles", heartbeat_gap_max));
+    if (heartbeat_gap_max > 64 && !stuck_expected) fail($sformatf("heartbeat gap of %0d cycles", heartbeat_gap_max));
     if (failures == 0) $display("PASS %s", test_name);
     else begin
       $display("FAIL %s: %s (%0d errors)", test_name, first_failure, failures);

@@ -31,6 +31,13 @@ always @(posedge clk) begin
   wt_addr_prev <= wt_addr;
 end
 
+// Wait until the scrubber has read word i, so it leaves the word alone for a sweep
+task automatic wait_scrub_past(int i);
+  do @(posedge clk); while (!(dut.scrub_sh_en && !dut.scrub_sh_we && dut.scrub_sh_index == 9'(i)));
+  repeat (6) @(posedge clk);
+  #1;
+endtask
+
 // Bring a field into its range
 function automatic bit [31:0] legalize(int i, bit [31:0] v);
   v &= model_mask(i);
@@ -86,6 +93,7 @@ task automatic test_regs();
   check_crc("after reset");
   rd_check(`TK_REG_COMMIT_COUNT, 0);
   rd_check(`TK_REG_CFG_ECC, 0);
+  rd_check(`TK_REG_SHADOW_SCRUB, 0);
 
   $display("[%0d] shadow set: reset values", cycle);
   for (int i = 0; i < WORDS; i++) rd_check(16'(word_addr(i)), default_img[i], model_mask(i) == 0);
@@ -220,7 +228,7 @@ endtask
 // Every PSLVERR case
 task automatic test_errors();
   bit [15:0] unmapped[] = '{
-      16'h0024,
+      16'h0028,
       16'h0002,
       16'h0101,
       16'h0144,
@@ -254,6 +262,7 @@ task automatic test_errors();
       `TK_REG_CFG_CRC,
       `TK_REG_COMMIT_COUNT,
       `TK_REG_CFG_ECC,
+      `TK_REG_SHADOW_SCRUB,
       `TK_REG_EVENT_NUMBER,
       `TK_REG_TMR_MISMATCH,
       16'h0284,
@@ -650,9 +659,11 @@ task automatic test_refuse();
   if (v[1]) fail("passing commit left COMMIT_REFUSED set");
 
   $display("[%0d] corrected and uncorrectable shadow words", cycle);
+  wait_scrub_past(2);
   `TB_RAM[2] = `TB_RAM[2] ^ 64'h0000_0000_0000_0100;
   rd_check(`TK_REG_WINDOWS, shadow_img[2]);
   rd_check(`TK_REG_CFG_ECC, 32'h0000_0001);
+  wait_scrub_past('h41);
   `TB_RAM['h41] = `TB_RAM['h41] ^ 64'h0000_0000_8000_0001;
   rd_value(16'h1104, v);
   rd_value(`TK_REG_CFG_ECC, v);
@@ -660,6 +671,8 @@ task automatic test_refuse();
   rd_value(`TK_REG_STATUS, v);
   if (!v[8]) fail("STATUS shadow ECC error not set");
   host_commit(1, 'h41);
+  rd_value(`TK_REG_SHADOW_SCRUB, v);
+  if (v[31:16] != 0) fail("scrubber reached the word before the check, so the count below is off");
   if (ecc_faults != 2) fail("uncorrectable word in the check not raised");
   wr(16'h1104, 32'h0060_0007);
   host_commit(0);
@@ -835,7 +848,7 @@ endtask
 // Single upsets in the active set and the shadow set
 task automatic test_upset();
   int corrected = 0;
-  bit [31:0] v;
+  bit [31:0] v, scrubbed;
   do_reset();
   rd_check(`TK_REG_ID, `TK_ID_VALUE);
   write_random_config(100);
@@ -870,8 +883,9 @@ task automatic test_upset();
     join
   end
   rd_value(`TK_REG_CFG_ECC, v);
-  if (v[31:16] != 0 || v[15:0] < 16'(corrected))
-    fail($sformatf("CFG_ECC %h after %0d single upsets", v, corrected));
+  rd_value(`TK_REG_SHADOW_SCRUB, scrubbed);
+  if (v[31:16] != 0 || scrubbed[31:16] != 0 || v[15:0] + scrubbed[15:0] < 16'(corrected))
+    fail($sformatf("CFG_ECC %h and SHADOW_SCRUB %h after %0d single upsets", v, scrubbed, corrected));
   if (crc_faults != 0 || ecc_faults != 0) fail("single upsets raised a fault");
 endtask
 

@@ -3,17 +3,19 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
-CFG_TESTS := cfg_regs cfg_errors cfg_commit cfg_refuse cfg_safe cfg_reset cfg_upset cfg_random
+CFG_TESTS := cfg_regs cfg_errors cfg_commit cfg_refuse cfg_safe cfg_reset cfg_upset cfg_random \
+	cfg_scrub cfg_scrub_meet cfg_stuck cfg_flop_upset
 CFG_FAULT_TESTS := cfg_crc_fault
 TESTS += $(CFG_TESTS) $(CFG_FAULT_TESTS)
 
 CFG_RTL := rtl/tk_cfg.v rtl/tk_cfg_apb.v rtl/tk_cfg_regs.v rtl/tk_cfg_commit.v rtl/tk_cfg_active.v \
-	rtl/tk_cfg_check.v rtl/tk_cfg_crc.v rtl/tk_cfg_defaults.v rtl/tk_cfg_shadow.v rtl/tk_cfg_sweep.v \
+	rtl/tk_cfg_check.v rtl/tk_cfg_crc.v rtl/tk_cfg_defaults.v rtl/tk_cfg_scrub.v rtl/tk_cfg_shadow.v rtl/tk_cfg_sweep.v \
 	rtl/tk_tmr_reg.v rtl/tk_secded_enc.v rtl/tk_secded_dec.v rtl/tk_ram_sp.v \
 	dv/models/RM_IHPSG13_1P_512x64_c2_bm_bist.v
 CFG_DEPS := $(CFG_RTL) rtl/tk_defs.vh rtl/tk_cfg_map.vh rtl/tk_secded_width.vh \
-	dv/unit/cfg/tb_cfg.sv dv/unit/cfg/tb_cfg_model.svh dv/unit/cfg/tb_cfg_tests.svh dv/checkers/tk_cfg_chk.sv
-CFG_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit/cfg --top-module tb_cfg \
+	dv/unit/cfg/tb_cfg.sv dv/unit/cfg/tb_cfg_model.svh dv/unit/cfg/tb_cfg_tests.svh \
+	dv/unit/cfg/tb_cfg_scrub_tests.svh dv/tb/tb_stuck_cfg.svh dv/checkers/tk_cfg_chk.sv
+CFG_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit/cfg -Idv/tb --top-module tb_cfg \
 	-o Vtb_cfg -j 4 -CFLAGS -O1
 CFG_CHECKERS := dv/checkers/tk_cfg_chk.sv dv/checkers/tk_ram_sp_chk.sv
 
