@@ -67,6 +67,7 @@ module tk_cfg_scrub #(
   wire               unused_mismatch_control;
   wire               unused_mismatch_report;
   wire               unused_mismatch_counts;
+  wire               unused_mismatch_issued;
 
   tk_tmr_reg #(
       .WIDTH      (CTRL_W),
@@ -102,6 +103,23 @@ module tk_cfg_scrub #(
       .mismatch_o(unused_mismatch_counts)
   );
 
+  // Track each read to its result. This is kept through a local reset, so a
+  // result that arrives after the reset still stays hidden from the host and
+  // the commit engine.
+  wire [2:0] issued_q;
+  wire read_go;
+
+  tk_tmr_reg #(
+      .WIDTH(3)
+  ) u_issued (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({issued_q[1:0], read_go}),
+      .q_o       (issued_q),
+      .mismatch_o(unused_mismatch_issued)
+  );
+
   // Corrected word waiting for its write-back. An upset here only puts a
   // correctable word back into the RAM, so the buffer is not triplicated.
   reg [CODE_W-1:0] buffer_reg;
@@ -116,10 +134,10 @@ module tk_cfg_scrub #(
   wire stale_now = stale_q | host_hit;
   wire [IW-1:0] index_next = (index_q == LAST_WORD) ? {IW{1'b0}} : index_q + 1'b1;
 
-  wire read_go = st_read & ~init_busy_i & ~port_busy_i;
-  wire write_go = st_write & ~stale_now & ~port_busy_i;
-  wire found_double = st_check & ~stale_now & rd_double_i;
-  wire found_single = st_check & ~stale_now & ~rd_double_i & rd_single_i;
+  assign read_go = st_read & ~local_rst_i & ~init_busy_i & ~port_busy_i;
+  wire write_go = st_write & ~local_rst_i & ~stale_now & ~port_busy_i;
+  wire found_double = st_check & issued_q[2] & ~stale_now & rd_double_i;
+  wire found_single = st_check & issued_q[2] & ~stale_now & ~rd_double_i & rd_single_i;
 
   always @(*) begin
     state_d = state_q;
@@ -183,7 +201,7 @@ module tk_cfg_scrub #(
   assign sh_we_o = st_write;
   assign sh_index_o = index_q;
   assign sh_code_o = buffer_reg;
-  assign result_o = st_check;
+  assign result_o = issued_q[2];
   assign double_o = found_double;
   assign fault_o = found_double & ~reported_q;
   assign corrected_o = corrected_q;
