@@ -279,7 +279,10 @@ task automatic test_scrub();
     if (op < 4) wr(16'(word_addr(k)), legalize(k, rand32()));
     else if (op < 8) rd_check(16'(word_addr(k)), shadow_img[k]);
     else if (op < 9) flip_clean(below(WORDS));
-    else repeat (below(40)) @(posedge clk);
+    else begin
+      repeat (below(40)) @(posedge clk);
+      #1;
+    end
     if (n == 300) host_commit(0);
   end
   repeat (2 * SCRUB_SWEEP + 200) @(posedge clk);

@@ -4,8 +4,8 @@ BUILD ?= build
 VERILATOR ?= verilator
 
 CFG_TESTS := cfg_regs cfg_errors cfg_commit cfg_refuse cfg_safe cfg_reset cfg_upset cfg_random \
-	cfg_scrub cfg_scrub_meet cfg_stuck cfg_flop_upset
-CFG_FAULT_TESTS := cfg_crc_fault
+	cfg_scrub cfg_scrub_meet cfg_flop_upset
+CFG_FAULT_TESTS := cfg_crc_fault cfg_stuck
 TESTS += $(CFG_TESTS) $(CFG_FAULT_TESTS)
 
 CFG_RTL := rtl/tk_cfg.v rtl/tk_cfg_apb.v rtl/tk_cfg_regs.v rtl/tk_cfg_commit.v rtl/tk_cfg_active.v \
@@ -27,7 +27,8 @@ $(BUILD)/cfg/all/Vtb_cfg: $(CFG_DEPS) dv/checkers/tk_tmr_reg_chk.sv dv/checkers/
 		dv/unit/cfg/tb_cfg.sv > $(@D).build.log 2>&1 \
 		|| (tail -n 30 $(@D).build.log; echo "FAIL cfg: build"; exit 1)
 
-# The CRC fault test splits a triplet on purpose, which the triplet checker refuses
+# The CRC fault test splits a triplet on purpose, and the stuck test loads all three copies
+# of one behind its logic, both of which the triplet checker refuses
 $(BUILD)/cfg/split/Vtb_cfg: $(CFG_DEPS) dv/checkers/tk_ram_sp_chk.sv
 	@mkdir -p $(@D)
 	@echo "Building the configuration testbench without the triplet checker in $(@D)"
