@@ -836,7 +836,7 @@ Offset   Name          Acc   Fields
 0x0014   CFG_CRC       RO    CRC-32 of the active set
 0x0018   COMMIT_COUNT  RO    [15:0] host commits applied, [31:16] mask updates applied
 0x001C   CFG_ECC       RO    [15:0] corrected host and commit reads of the shadow set, [31:16] uncorrectable ones
-0x0024   SHADOW_SCRUB  RO    [15:0] words written back by the scrubber, [31:16] uncorrectable words found by the scrubber
+0x0024   SHADOW_SCRUB  RO    [15:0] words written back by the scrubber, [31:16] scrub reads of uncorrectable words
 0x0020   CNT_SNAP      WO    Any write captures ELAPSED, LIVE, DEAD and the time tag
 =======  ============  ====  ============================================================
 
