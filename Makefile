@@ -17,6 +17,7 @@ PROOF_F := rtl/tk_proof.f
 MACRO_MODELS := $(wildcard dv/models/RM_*.v)
 
 include tools/tools.mk
+include tools/pnr.mk
 
 TESTS :=
 PREBUILD :=
