@@ -4,6 +4,7 @@
 UNIT ?= tk_cfg
 UNIT_NETLIST ?= $(error UNIT_NETLIST names the synthesized netlist of $(UNIT))
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+include $(SYN_DIR)units.mk
 
 export PLATFORM = ihp-sg13g2
 export DESIGN_NAME = $(UNIT)
@@ -27,7 +28,7 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fa
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 
 # Size the floorplan
-export CORE_UTILIZATION ?= 35
+export CORE_UTILIZATION = $(call pnr_utilization,$(UNIT))
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(SYN_DIR)pdn.tcl

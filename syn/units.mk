@@ -11,3 +11,6 @@ pnr_defines = $(if $(filter tk_health_mon,$(1)),,TK_PROOF)
 # Macros that the layouts must hold between them
 PNR_MACROS := RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
 	RM_IHPSG13_2P_256x32_c2_bm_bist
+
+# Give the layer-2 unit room for a row of its 784 um wide weight macros
+pnr_utilization = $(if $(filter tk_neuron_l2,$(1)),20,35)
