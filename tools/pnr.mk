@@ -6,6 +6,7 @@ LAYPNR_EXE = $(shell command -v $(LAYPNR))
 PNR_DIR := $(BUILD)/pnr
 PNR_CONFIG := $(abspath syn/config.mk)
 PNR_CORES ?= 4
+RTL_SOURCES = $(shell sed -n 's,^\(rtl/.*\.v\)$$,\1,p' $(RTL_F))
 
 include syn/units.mk
 
@@ -73,7 +74,7 @@ $(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%:
 	@echo "eqcheck: writing the reference of $*"
 	@$(GATESYN) ref --top $* $(addprefix -D,$(call pnr_defines,$*)) -I rtl --lib $(IHP_SLOW_LIB) \
 		$(addprefix --blackbox ,$(SRAM_MACROS)) --findings $(PNR_DIR)/$*/eq/in/ref.found \
-		-o $(PNR_DIR)/$*/eq/in/ref.v $(shell sed -n 's,^\(rtl/.*\.v\)$$,\1,p' $(RTL_F)) \
+		-o $(PNR_DIR)/$*/eq/in/ref.v $(RTL_SOURCES) $(MACRO_MODELS) \
 		> $(PNR_DIR)/$*/eq/ref.log 2>&1 || { cat $(PNR_DIR)/$*/eq/ref.log; exit 1; }
 	@cp $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/eq/in/net.v
 	@cp -r $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eq/in/st
@@ -93,7 +94,6 @@ GATES_DIR := $(BUILD)/gates
 GATES_CASE ?= smoke
 IHP_CELL_MODELS := $(IHP_STDCELL)/verilog/sg13g2_stdcell.v $(IHP_STDCELL)/verilog/sg13g2_udp.v
 POPPY_GATES = $(POPPY) sim --threads 1 -nospecify -Irtl -Idv/tb $(addprefix -v ,$(IHP_CELL_MODELS)) $(MACRO_MODELS)
-RTL_SOURCES = $(shell sed -n 's,^\(rtl/.*\.v\)$$,\1,p' $(RTL_F))
 
 .PHONY: gates gates-tb gates-xstart gates-upset $(addprefix gates-upset-,$(PNR_UNITS))
 
