@@ -149,10 +149,14 @@ static void walk(vpiHandle scope) {
   }
   snprintf(copy, sizeof copy, "%s", name);
 
-  /* Bound checkers hold no copies of their own */
+  /* Bound checkers and the standard cells of a gate netlist hold no copies of
+     their own. Skipping the cells also keeps a netlist's scopes within the table. */
   definition = vpi_get_str(vpiDefName, scope);
   length = definition ? strlen(definition) : 0;
   if (length > 4 && strcmp(definition + length - 4, "_chk") == 0) {
+    return;
+  }
+  if (definition && strncmp(definition, "sg13g2_", 7) == 0) {
     return;
   }
   if (definition) {
