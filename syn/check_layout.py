@@ -2,6 +2,7 @@
 """Check the sign-off reports of routed units"""
 
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
@@ -31,7 +32,6 @@ def read_figures(path, figures, errors):
                 raise ValueError
         except ValueError:
             errors.append(f"{path}:{number}: cannot parse '{line}'")
-    return figures
 
 
 def count_violations(path, errors):
@@ -45,7 +45,7 @@ def count_violations(path, errors):
     return count
 
 
-def check_unit(folder, errors, macros_seen):
+def check_unit(folder, period, errors, macros_seen):
     unit = folder.name if folder.name != "base" else folder.parent.name
     figure_reports = [folder / "signoff.rpt", folder / "wiring.rpt"]
     drc_reports = [folder / "signoff_drc.rpt", folder / "5_route_drc.rpt"]
@@ -67,6 +67,8 @@ def check_unit(folder, errors, macros_seen):
                 errors.append(f"{unit}: no {check} slack at the {corner} corner")
             elif slack < 0:
                 errors.append(f"{unit}: {check} slack {slack:.3f} ns at the {corner} corner")
+            elif not math.isfinite(slack) or slack >= period:
+                errors.append(f"{unit}: {check} slack {slack} ns at the {corner} corner, so no path was timed")
     for name in COUNTS:
         if name not in figures:
             errors.append(f"{unit}: no {name} figure")
@@ -88,6 +90,7 @@ def check_unit(folder, errors, macros_seen):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--period", type=float, default=10.42, help="clock period in ns")
     parser.add_argument("--macros", default="", help="macro masters that must be placed, comma separated")
     parser.add_argument("folders", nargs="+", type=Path, help="report folders of the units")
     args = parser.parse_args()
@@ -97,7 +100,7 @@ def main():
     rows = []
     for folder in args.folders:
         print(f"check_layout: reading {folder}")
-        result = check_unit(folder, errors, macros_seen)
+        result = check_unit(folder, args.period, errors, macros_seen)
         if result:
             rows.append(result)
 
