@@ -38,7 +38,7 @@ pnr:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
 	@echo "pnr: synthesizing $* ($(or $(call pnr_defines,$*),full size))"
-	@DESIGN_NAME=$* $(GATESYN) tools/unit_synth.tcl $(PNR_DIR)/$*/synth $* syn/tk_top.sdc $(IHP_TECH_LEF) \
+	@DESIGN_NAME=$* PNR_CORES=$(PNR_CORES) $(GATESYN) tools/unit_synth.tcl $(PNR_DIR)/$*/synth $* syn/tk_top.sdc $(IHP_TECH_LEF) \
 		$(RTL_F) "$(call pnr_defines,$*)" "" $(IHP_SLOW_LIB) $(SRAM_SLOW_LIBS) > $(PNR_DIR)/$*/synth.log 2>&1 \
 		|| { tail -n 20 $(PNR_DIR)/$*/synth.log; echo "pnr: synthesis of $* failed"; exit 1; }
 	@grep "^unit_synth: $* has" $(PNR_DIR)/$*/synth.log

@@ -36,7 +36,7 @@ close $handle
 
 # Keep the register polarity for the equivalence check
 set_design_rules -same_polarity -apart_behind_keeps
-set_thread_count 4
+set_thread_count [expr {[info exists ::env(PNR_CORES)] ? $::env(PNR_CORES) : 4}]
 
 set read_options [list -top $top]
 foreach dir $includes {
