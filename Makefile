@@ -16,9 +16,31 @@ PROOF_F := rtl/tk_proof.f
 # SRAM macro models stand in for the PDK's macros in lint and simulation
 MACRO_MODELS := $(wildcard dv/models/RM_*.v)
 
+# Verilator line and branch coverage in every test build, so that make test
+# and make coverage share one set of simulators and runs
+COVERAGE ?= 1
+COV_DIR := $(BUILD)/coverage
+COV_DATA := $(abspath $(COV_DIR))/data
+COV_VFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
+
+# Create the data folder up front, since a simulator that cannot write its
+# coverage file fails the test
+ifeq ($(COVERAGE),1)
+$(shell mkdir -p $(COV_DATA))
+endif
+
+# Cache compiled C++ across simulators, mutant copies and runs
+CCACHE := $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE ?= $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 include tools/tools.mk
 
 TESTS :=
+TESTS_FIRST :=
 PREBUILD :=
 -include dv/unit/*/unit.mk
 -include dv/model/model.mk
@@ -69,13 +91,16 @@ lint-slang:
 	@grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang_proof.log || \
 		{ echo "lint: slang warnings in the proof build"; exit 1; }
 
-# Run every registered test in parallel
+# Run every registered test in parallel, the long ones first
 test:
 	@mkdir -p $(BUILD)/logs
+	@rm -rf $(COV_DATA) $(BUILD)/logs/summary.txt && mkdir -p $(COV_DATA)
 	@echo "test: building shared simulators and event files"
-	$(if $(strip $(PREBUILD)),$(MAKE) --no-print-directory -j $(JOBS) $(PREBUILD))
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) \
-		--known dv/known_failures.txt $(TESTS)
+	$(if $(strip $(PREBUILD)),$(MAKE) --no-print-directory -j $(JOBS) $(filter tb-build,$(PREBUILD)) \
+		$(filter-out tb-build,$(PREBUILD)))
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 3600 \
+		--known dv/known_failures.txt --first "$(TESTS_FIRST)" \
+		--summary $(BUILD)/logs/summary.txt $(TESTS)
 
 test-%-only:
 	@$(MAKE) --no-print-directory test-$*
@@ -86,11 +111,61 @@ elab: elab-shipped elab-proof
 clean:
 	rm -rf $(BUILD)
 
-# Continuous integration: the README's test command
-.PHONY: ci
-ci: lint test elab mutants
+# Line, branch and cover point coverage of the test runs. Tests that run in no
+# Verilator build leave no data.
+COV_NO_DATA := model_selftest regs_header regs_header_cc leaf_tmr_keep tb_smoke_teamsim %_iv %_icarus
+COV_TESTS = $(filter-out $(COV_NO_DATA),$(TESTS))
+
+.PHONY: coverage coverage-report
+
+coverage: test
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	$(PYTHON) dv/coverage/report.py --data $(COV_DATA) --out $(COV_DIR) \
+		--known dv/known_failures.txt $(COV_TESTS)
 
 # One-line RTL mutants of the units that have joined CI
 .PHONY: mutants
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --ci --build $(BUILD) --jobs $(JOBS)
+
+# Continuous integration: the README's test command. Lint, elaboration and the
+# proofs run beside the tests, each into its own log. Coverage reads the runs
+# of make test, and the mutants start once the tests have filled the compiler
+# cache. Every stage runs even when an earlier one fails.
+CI_DIR := $(BUILD)/ci
+CI_SIDE := lint elab formal
+
+.PHONY: ci $(addprefix ci-,$(CI_SIDE) test coverage-report mutants)
+
+ci:
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
+	@echo "ci: $(JOBS) jobs, logs in $(CI_DIR)"
+	@$(MAKE) --no-print-directory -j 4 $(addprefix ci-,$(CI_SIDE) test)
+	@$(MAKE) --no-print-directory ci-coverage-report ci-mutants
+	@echo "ci: results"
+	@failed=0; \
+	for stage in $(CI_SIDE) test coverage-report mutants; do \
+		if [ -f $(CI_DIR)/$$stage.result ]; then cat $(CI_DIR)/$$stage.result; \
+		else echo "FAIL $$stage: no result"; fi; \
+		grep -q '^PASS' $(CI_DIR)/$$stage.result 2>/dev/null || failed=1; \
+	done; \
+	cat $(BUILD)/logs/summary.txt 2>/dev/null || echo "0 passed, 1 failed"; \
+	exit $$failed
+
+# Run one stage and record its verdict and time. The tests print as they run.
+$(addprefix ci-,$(CI_SIDE) coverage-report mutants): ci-%:
+	@echo "ci: $* started"
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
+	line="$$verdict $* in $$(( $$(date +%s) - start )) s, log $(CI_DIR)/$*.log"; \
+	echo "$$line" > $(CI_DIR)/$*.result; echo "ci: $$line"; \
+	if [ $$verdict = FAIL ]; then tail -n 15 $(CI_DIR)/$*.log; fi
+
+ci-test:
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory test 2>&1 | tee $(CI_DIR)/test.log; test $${PIPESTATUS[0]} -eq 0; \
+	then verdict=PASS; else verdict=FAIL; fi; \
+	line="$$verdict test in $$(( $$(date +%s) - start )) s, log $(CI_DIR)/test.log"; \
+	echo "$$line" > $(CI_DIR)/test.result; echo "ci: $$line"

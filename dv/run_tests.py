@@ -58,12 +58,17 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--known", default="")
+    parser.add_argument("--first", default="",
+                        help="tests to start ahead of the others, longest first")
+    parser.add_argument("--summary", default="")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
     os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
     known = load_known(args.known)
     tests = list(dict.fromkeys(args.tests))
+    first = [name for name in args.first.split() if name in tests]
+    tests = first + [name for name in tests if name not in first]
     if not tests:
         print("no tests registered")
         print("0 passed, 1 failed")
@@ -92,7 +97,11 @@ def main():
         print("failed: %s (log in %s/logs/%s.log)" % (name, args.build, name))
     if known_fail:
         print("%d known failures, not counted below" % len(known_fail))
-    print("%d passed, %d failed" % (passed, len(failed)))
+    summary = "%d passed, %d failed" % (passed, len(failed))
+    if args.summary:
+        with open(args.summary, "w", encoding="utf-8") as handle:
+            handle.write(summary + "\n")
+    print(summary)
     return 1 if failed else 0
 
 

@@ -33,6 +33,9 @@ TB_CASES := latency_96_w1 latency_96_w32 latency_192_w1 latency_192_w32 latency_
 	crc_error_mid_event seq_error lock_loss_relock acceptance_97 random_0 random_1 random_2 \
 	random_3 random_4 random_5 random_6 random_7 neural storm smoke pps
 
+# Cases written for coverage holes
+TB_CASES += busy_upset
+
 # Watched units and the case that carries traffic through their local reset
 TB_UNITS := cond link health coinc spike l1 l2 trigger cfg evt_out
 TB_LOCAL_CASE := random_0
@@ -46,7 +49,7 @@ TB_VLT := $(TB_VLT_DIR)/Vtb
 TB_VLT_FLAGS := --binary --timing --assert --vpi -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -Irtl -I$(TB_DIR) --top-module tb \
 	--output-split-cfuncs 1000 -o Vtb -j $(TB_JOBS) -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
-	-MAKEFLAGS OPT_GLOBAL=$(TB_OPT)
+	-MAKEFLAGS OPT_GLOBAL=$(TB_OPT) $(COV_VFLAGS)
 TB_VLT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
 
 # Verilator build with every bound checker
@@ -70,7 +73,7 @@ tb_build_locked = mkdir -p $(BUILD)/tb && flock $(BUILD)/tb/vlt.lock \
 	$(MAKE) -s --no-print-directory BUILD=$(BUILD) $(TB_VLT)
 
 tb_run = $(tb_build_locked) && $(TB_RUN) $(1) $(TB_VLT) +name=$(1) +stim=$(BUILD)/model/$(2).stim \
-	+exp=$(BUILD)/model/$(2).exp $(TB_VLT_RUN_FLAGS) $(3)
+	+exp=$(BUILD)/model/$(2).exp $(TB_VLT_RUN_FLAGS) $(call cov_file,$(1)) $(3)
 
 $(addprefix test-tb_,$(TB_CASES)): test-tb_%: $(BUILD)/model/%.stim
 	@$(call tb_run,tb_$*,$*,)
@@ -91,7 +94,7 @@ test-tb_upset: $(BUILD)/model/neural.stim
 	@$(call tb_run,tb_upset,neural,+upset_every=250 +upset_kind=3 +upset_seed=7)
 
 .PHONY: test-long test-tb_upset_2M
-test-long: test-tb_upset_2M test-tb_smoke_icarus
+test-long: test-tb_upset_2M
 
 test-tb_upset_2M: $(BUILD)/model/upset_2M.stim
 	@$(call tb_run,tb_upset_2M,upset_2M,)
@@ -111,8 +114,11 @@ $(TB_IVL_DIR)/tb.vvp: $(TB_SRC) $(TB_INC) $(TB_DIR)/tb_vpi.sft $(TB_RTL) $(TB_MA
 		$(TB_SRC) > $(TB_IVL_DIR)/build.log 2>&1 \
 		|| (grep -m 30 error $(TB_IVL_DIR)/build.log; echo "FAIL tb_smoke_icarus: Icarus compile"; exit 1)
 
-# Icarus takes about eight minutes to compile the design and runs the smoke case
-# at under 20 cycles per second, so its test runs under test-long only
+# Start the Icarus case ahead of the others. Icarus takes about eight minutes to
+# compile the design and runs under 20 cycles per second, so it is the longest
+# test of the set.
+TESTS += tb_smoke_icarus
+TESTS_FIRST += tb_smoke_icarus
 
 test-tb_smoke_icarus: $(TB_IVL_DIR)/tb.vvp $(TB_IVL_DIR)/tb_vpi.vpi $(BUILD)/model/smoke.stim
 	@$(TB_RUN) tb_smoke_icarus $(VVP) -M $(TB_IVL_DIR) -m tb_vpi $(TB_IVL_DIR)/tb.vvp \

@@ -13,8 +13,11 @@ CFG_RTL := rtl/tk_cfg.v rtl/tk_cfg_apb.v rtl/tk_cfg_regs.v rtl/tk_cfg_commit.v r
 	dv/models/RM_IHPSG13_1P_512x64_c2_bm_bist.v
 CFG_DEPS := $(CFG_RTL) rtl/tk_defs.vh rtl/tk_cfg_map.vh rtl/tk_secded_width.vh \
 	dv/unit/cfg/tb_cfg.sv dv/unit/cfg/tb_cfg_model.svh dv/unit/cfg/tb_cfg_tests.svh dv/checkers/tk_cfg_chk.sv
+# Compile without optimization. The test sequence becomes one coroutine of
+# about 200,000 lines of C++, which gcc takes over 20 minutes to optimize and
+# under 4 minutes to compile at -O0.
 CFG_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit/cfg --top-module tb_cfg \
-	-o Vtb_cfg -j 4 -CFLAGS -O1
+	-o Vtb_cfg -j 4 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 $(COV_VFLAGS)
 CFG_CHECKERS := dv/checkers/tk_cfg_chk.sv dv/checkers/tk_ram_sp_chk.sv
 
 # Every checker, the triplet checker included
@@ -34,10 +37,10 @@ $(BUILD)/cfg/split/Vtb_cfg: $(CFG_DEPS) dv/checkers/tk_ram_sp_chk.sv
 		|| (tail -n 30 $(@D).build.log; echo "FAIL cfg: build"; exit 1)
 
 $(addprefix test-,$(CFG_TESTS)): test-%: $(BUILD)/cfg/all/Vtb_cfg
-	$(BUILD)/cfg/all/Vtb_cfg +test=$* +seed=1
+	$(BUILD)/cfg/all/Vtb_cfg +test=$* +seed=1 $(call cov_file,$*)
 
 $(addprefix test-,$(CFG_FAULT_TESTS)): test-%: $(BUILD)/cfg/split/Vtb_cfg
-	$(BUILD)/cfg/split/Vtb_cfg +test=$* +seed=1
+	$(BUILD)/cfg/split/Vtb_cfg +test=$* +seed=1 $(call cov_file,$*)
 
 .PHONY: $(addprefix test-,$(CFG_TESTS) $(CFG_FAULT_TESTS))
 

@@ -18,13 +18,13 @@ COINC_SEED ?= 1
 $(BUILD)/coinc/%/Vtb_coinc: $(COINC_RTL) $(COINC_CHK) $(COINC_TB) $(COINC_TB_INC)
 	@mkdir -p $(BUILD)/coinc/$*
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -I$(COINC_DIR) \
-		--top-module tb_coinc --build-jobs 2 -Mdir $(BUILD)/coinc/$*/obj -o ../Vtb_coinc \
+		--top-module tb_coinc --build-jobs 2 $(COV_VFLAGS) -Mdir $(BUILD)/coinc/$*/obj -o ../Vtb_coinc \
 		$(COINC_RTL) $(COINC_CHK) $(COINC_TB) > $(BUILD)/coinc/$*/build.log 2>&1 || \
 		(tail -n 20 $(BUILD)/coinc/$*/build.log; echo "FAIL $*: build failed"; exit 1)
 
 # Run a test and judge it by its last line
 define coinc_run
-	@cd $(BUILD)/coinc/$(1) && ./Vtb_coinc +verilator+quiet +test=$(1) +seed=$(COINC_SEED) > run.log 2>&1; status=$$?; \
+	@cd $(BUILD)/coinc/$(1) && ./Vtb_coinc +verilator+quiet +test=$(1) +seed=$(COINC_SEED) $(call cov_file,$(1)) > run.log 2>&1; status=$$?; \
 		grep -v '^- ' run.log; last=$$(grep -v '^- ' run.log | tail -n 1); \
 		if [ "$$last" = "PASS $(1)" ] && [ $$status -eq 0 ]; then exit 0; fi; \
 		case "$$last" in "FAIL $(1)"*) ;; *) echo "FAIL $(1): simulator ended without a verdict (exit $$status)";; esac; \

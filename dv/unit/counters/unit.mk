@@ -13,10 +13,10 @@ $(BUILD)/counters/%/Vtb_counters: $(COUNTERS_RTL) $(COUNTERS_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
 	@echo "Building $* in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_counters --Mdir $(@D) \
-		-o Vtb_counters -j 2 -CFLAGS -O1 $(COUNTERS_RTL) $(COUNTERS_TB) > $(@D).build.log 2>&1 \
+		-o Vtb_counters -j 2 -CFLAGS -O1 $(COV_VFLAGS) $(COUNTERS_RTL) $(COUNTERS_TB) > $(@D).build.log 2>&1 \
 		|| (tail -n 30 $(@D).build.log; echo "FAIL $*: build"; exit 1)
 
 $(addprefix test-,$(COUNTERS_TESTS)): test-%: $(BUILD)/counters/%/Vtb_counters
-	$(BUILD)/counters/$*/Vtb_counters +test=$* +seed=3
+	$(BUILD)/counters/$*/Vtb_counters +test=$* +seed=3 $(call cov_file,$*)
 
 .PHONY: $(addprefix test-,$(COUNTERS_TESTS))

@@ -13,10 +13,10 @@ $(BUILD)/evt_out/%/Vtb_evt_out: $(EVT_OUT_RTL) $(EVT_OUT_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
 	@echo "Building $* in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_evt_out --Mdir $(@D) \
-		-o Vtb_evt_out -j 2 -CFLAGS -O1 $(EVT_OUT_RTL) $(EVT_OUT_TB) > $(@D).build.log 2>&1 \
+		-o Vtb_evt_out -j 2 -CFLAGS -O1 $(COV_VFLAGS) $(EVT_OUT_RTL) $(EVT_OUT_TB) > $(@D).build.log 2>&1 \
 		|| (tail -n 30 $(@D).build.log; echo "FAIL $*: build"; exit 1)
 
 $(addprefix test-,$(EVT_OUT_TESTS)): test-%: $(BUILD)/evt_out/%/Vtb_evt_out
-	$(BUILD)/evt_out/$*/Vtb_evt_out +test=$* +seed=5
+	$(BUILD)/evt_out/$*/Vtb_evt_out +test=$* +seed=5 $(call cov_file,$*)
 
 .PHONY: $(addprefix test-,$(EVT_OUT_TESTS))

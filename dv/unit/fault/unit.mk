@@ -18,7 +18,7 @@ $(BUILD)/fault/tb/Vtb_fault: $(FAULT_RTL) $(FAULT_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
 	@echo "Building the fault manager testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl \
-		--top-module tk_fault_mgr_tb --Mdir $(@D)/obj -o ../Vtb_fault -j 4 \
+		--top-module tk_fault_mgr_tb --Mdir $(@D)/obj -o ../Vtb_fault -j 4 $(COV_VFLAGS) \
 		$(FAULT_RTL) $(FAULT_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL fault_mgr: build failed"; exit 1)
 
@@ -27,7 +27,7 @@ $(BUILD)/fault/tb/Vtb_fault: $(FAULT_RTL) $(FAULT_TB) rtl/tk_defs.vh
 $(addprefix test-,$(FAULT_TESTS)): test-%: $(BUILD)/fault/tb/Vtb_fault
 	@mkdir -p $(BUILD)/fault/$*
 	@cd $(BUILD)/fault/$* && ../tb/Vtb_fault +name=$* +seed=$(FAULT_SEED_$*) +verilator+rand+reset+2 \
-		+verilator+seed+$(FAULT_SEED_$*) +verilator+quiet > run.log 2>&1; status=$$?; \
+		+verilator+seed+$(FAULT_SEED_$*) +verilator+quiet $(call cov_file,$*) > run.log 2>&1; status=$$?; \
 		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
 		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
 		if [ "$$last" = "PASS $*" ] && [ $$status -eq 0 ]; then exit 0; fi; \

@@ -19,7 +19,7 @@ $(BUILD)/health/tb/Vtb_health: $(HEALTH_RTL) $(HEALTH_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
 	@echo "Building the health monitor testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl \
-		--top-module tk_health_mon_tb --Mdir $(@D)/obj -o ../Vtb_health -j 4 \
+		--top-module tk_health_mon_tb --Mdir $(@D)/obj -o ../Vtb_health -j 4 $(COV_VFLAGS) \
 		$(HEALTH_RTL) $(HEALTH_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL health_mon: build failed"; exit 1)
 
@@ -28,7 +28,7 @@ $(BUILD)/health/tb/Vtb_health: $(HEALTH_RTL) $(HEALTH_TB) rtl/tk_defs.vh
 $(addprefix test-,$(HEALTH_TESTS)): test-%: $(BUILD)/health/tb/Vtb_health
 	@mkdir -p $(BUILD)/health/$*
 	@cd $(BUILD)/health/$* && ../tb/Vtb_health +name=$* +seed=$(HEALTH_SEED_$*) +verilator+rand+reset+2 \
-		+verilator+seed+$(HEALTH_SEED_$*) +verilator+quiet > run.log 2>&1; status=$$?; \
+		+verilator+seed+$(HEALTH_SEED_$*) +verilator+quiet $(call cov_file,$*) > run.log 2>&1; status=$$?; \
 		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
 		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
 		if [ "$$last" = "PASS $*" ] && [ $$status -eq 0 ]; then exit 0; fi; \

@@ -13,13 +13,13 @@ $(BUILD)/input_cond/input_cond/Vtb_input_cond: $(INPUT_COND_RTL) $(INPUT_COND_TB
 	@mkdir -p $(@D)
 	@echo "Building input_cond in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Irtl --top-module tb_input_cond -Mdir $(@D)/obj \
-		-o ../Vtb_input_cond -j 4 $(INPUT_COND_RTL) $(INPUT_COND_TB) > $(@D)/build.log 2>&1 \
+		-o ../Vtb_input_cond -j 4 $(COV_VFLAGS) $(INPUT_COND_RTL) $(INPUT_COND_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL input_cond: build failed"; exit 1)
 
 # Run the test and judge it by its exit status and its last line
 .PHONY: test-input_cond
 test-input_cond: $(BUILD)/input_cond/input_cond/Vtb_input_cond
-	@cd $(BUILD)/input_cond/input_cond && ./Vtb_input_cond +seed=$(INPUT_COND_SEED) +verilator+quiet > run.log 2>&1; status=$$?; \
+	@cd $(BUILD)/input_cond/input_cond && ./Vtb_input_cond +seed=$(INPUT_COND_SEED) +verilator+quiet $(call cov_file,input_cond) > run.log 2>&1; status=$$?; \
 		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
 		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
 		if [ "$$last" = "PASS input_cond" ] && [ $$status -eq 0 ]; then exit 0; fi; \

@@ -15,7 +15,7 @@ LEAF_OUT = $(BUILD)/leaf/$(LEAF_NAME)
 
 # Make elaboration errors fatal, since -Wno-fatal would let a refused shape through
 LEAF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
-	--timescale 1ns/1ps -j 4 -I$(CURDIR)/rtl -I$(CURDIR)/$(LEAF_DIR)
+	--timescale 1ns/1ps -j 4 $(COV_VFLAGS) -I$(CURDIR)/rtl -I$(CURDIR)/$(LEAF_DIR)
 LEAF_IVFLAGS := -g2012 -I$(CURDIR)/rtl -I$(CURDIR)/$(LEAF_DIR)
 
 LEAF_MODELS_1P := dv/models/RM_IHPSG13_1P_64x64_c2_bm_bist.v dv/models/RM_IHPSG13_1P_512x64_c2_bm_bist.v
@@ -80,7 +80,7 @@ define leaf_icarus
 endef
 
 # Verilator runs, with the bound checkers
-$(addprefix test-,$(LEAF_VERILATOR_TESTS)): LEAF_RUN = $(LEAF_OUT)/V$(LEAF_TOP) +name=$(LEAF_NAME)
+$(addprefix test-,$(LEAF_VERILATOR_TESTS)): LEAF_RUN = $(LEAF_OUT)/V$(LEAF_TOP) +name=$(LEAF_NAME) $(call cov_file,$(LEAF_NAME))
 $(addprefix test-,$(LEAF_VERILATOR_TESTS)):
 	$(leaf_verilate)
 	$(leaf_simulate)
@@ -137,7 +137,7 @@ test-leaf_fifo_chk: LEAF_DEFINES = +define+TB_ILLEGAL
 test-leaf_fifo_chk:
 	$(leaf_verilate)
 	@echo "leaf_fifo_chk: running with a push while full, which the checker must refuse"
-	@$(LEAF_OUT)/V$(LEAF_TOP) +name=$(LEAF_NAME) > $(LEAF_OUT)/sim.log 2>&1; \
+	@$(LEAF_OUT)/V$(LEAF_TOP) +name=$(LEAF_NAME) $(call cov_file,$(LEAF_NAME)) > $(LEAF_OUT)/sim.log 2>&1; \
 	rc=$$?; grep -v -E '^(PASS|FAIL) $(LEAF_NAME)(:|$$)' $(LEAF_OUT)/sim.log; \
 	if [ "$$rc" != 0 ] && grep -q 'Assertion failed in .*a_no_overflow' $(LEAF_OUT)/sim.log; then \
 		echo "PASS $(LEAF_NAME)"; \

@@ -13,13 +13,13 @@ $(BUILD)/link_rx/link_rx/Vtb_link_rx: $(LINK_RX_RTL) $(LINK_RX_TB) rtl/tk_defs.v
 	@mkdir -p $(@D)
 	@echo "Building link_rx in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Irtl --top-module tb_link_rx -Mdir $(@D)/obj \
-		-o ../Vtb_link_rx -j 4 $(LINK_RX_RTL) $(LINK_RX_TB) > $(@D)/build.log 2>&1 \
+		-o ../Vtb_link_rx -j 4 $(COV_VFLAGS) $(LINK_RX_RTL) $(LINK_RX_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL link_rx: build failed"; exit 1)
 
 # Run the test and judge it by its exit status and its last line
 .PHONY: test-link_rx
 test-link_rx: $(BUILD)/link_rx/link_rx/Vtb_link_rx
-	@cd $(BUILD)/link_rx/link_rx && ./Vtb_link_rx +seed=$(LINK_RX_SEED) +verilator+quiet > run.log 2>&1; status=$$?; \
+	@cd $(BUILD)/link_rx/link_rx && ./Vtb_link_rx +seed=$(LINK_RX_SEED) +verilator+quiet $(call cov_file,link_rx) > run.log 2>&1; status=$$?; \
 		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
 		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
 		if [ "$$last" = "PASS link_rx" ] && [ $$status -eq 0 ]; then exit 0; fi; \

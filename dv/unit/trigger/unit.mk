@@ -18,10 +18,10 @@ $(BUILD)/trigger/%/Vtb_trigger: $(TRIGGER_RTL) $(TRIGGER_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
 	@echo "Building $* in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl $(TRIGGER_RTL_EXTRA) $(TRIGGER_FIFO_PATHS) \
-		--top-module tb_trigger --Mdir $(@D) -o Vtb_trigger -j 2 -CFLAGS -O1 $(TRIGGER_RTL) $(TRIGGER_TB) > $(@D).build.log 2>&1 \
+		--top-module tb_trigger --Mdir $(@D) -o Vtb_trigger -j 2 -CFLAGS -O1 $(COV_VFLAGS) $(TRIGGER_RTL) $(TRIGGER_TB) > $(@D).build.log 2>&1 \
 		|| (mkdir -p $(@D); tail -n 30 $(@D).build.log; echo "FAIL $*: build"; exit 1)
 
 $(addprefix test-,$(TRIGGER_TESTS)): test-%: $(BUILD)/trigger/%/Vtb_trigger
-	$(BUILD)/trigger/$*/Vtb_trigger +test=$* +seed=1
+	$(BUILD)/trigger/$*/Vtb_trigger +test=$* +seed=1 $(call cov_file,$*)
 
 .PHONY: $(addprefix test-,$(TRIGGER_TESTS))
