@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -193,14 +194,15 @@ def read_table():
 
 
 def copy_tree(dest):
+    """Copy the sources a unit test needs. Its make target then builds that one testbench."""
     if os.path.exists(dest):
         shutil.rmtree(dest)
     os.makedirs(dest)
-    for entry in ("rtl", "dv", "sw", "tools", "Makefile"):
+    for entry in ("rtl", "dv", "tools", "Makefile"):
         src = os.path.join(ROOT, entry)
         if os.path.isdir(src):
             shutil.copytree(src, os.path.join(dest, entry),
-                            ignore=shutil.ignore_patterns("__pycache__"))
+                            ignore=shutil.ignore_patterns("__pycache__", "mutants"))
         elif os.path.exists(src):
             shutil.copy(src, os.path.join(dest, entry))
 
@@ -269,12 +271,24 @@ def run(args):
         if row["unit"] not in units:
             print("  %s unknown unit %s" % (row["id"], row["unit"]))
             survivors.append(row["id"])
+    # Share the compiler cache of the main build, so a copy recompiles only the
+    # C++ that its mutated line changes
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+        os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, args.build, "ccache"))
+
+    def timed(row):
+        start = time.monotonic()
+        verdict = run_one(row, work, args.timeout)
+        return row, verdict, time.monotonic() - start
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = pool.map(lambda row: (row, run_one(row, work, args.timeout)), known_rows)
-        for row, verdict in verdicts:
-            print("  %s %-12s %-24s:%-4s %-14s %s" % (row["id"], row["unit"], row["file"],
-                                                     row["line"], row["operator"], verdict),
-                  flush=True)
+        futures = [pool.submit(timed, row) for row in known_rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, elapsed = future.result()
+            print("  %s %-12s %-24s:%-4s %-14s %-28s %5.0f s" % (
+                row["id"], row["unit"], row["file"], row["line"], row["operator"], verdict,
+                elapsed), flush=True)
             if verdict.startswith("killed"):
                 killed += 1
             elif verdict in ("no-build", "line-gone"):
