@@ -242,8 +242,13 @@ def run_one(row, work, timeout):
         # A compile error is no kill, whatever the test then prints
         if "Exiting due to" in log or "I give up" in log or "error(s) during elaboration" in log:
             return "no-build"
-        if proc.returncode != 0 or ("FAIL " + test) in log:
+        # Judge by verdict lines only, because make echoes recipes that hold the
+        # text of a FAIL message
+        verdicts = [line for line in log.splitlines() if line.startswith(("PASS ", "FAIL "))]
+        if proc.returncode != 0 or any(line.startswith("FAIL " + test) for line in verdicts):
             return "killed by " + test
+        if ("PASS " + test) not in verdicts:
+            return "no-verdict"
     return "survived"
 
 
