@@ -28,28 +28,49 @@ def shipped_files(file_list):
 
 
 def load_exclusions(path, rtl_files):
-    """Return {file: {line: reason}} from rows of file, anchor text, line count, reason."""
+    """Rows of file, anchor text, span and reason.
+
+    The span is a line count, or "endfunction" for the lines up to the end of
+    the function that the anchor opens. A row with the anchor "-" and span 0
+    names a file that holds no procedural code and so no coverage points.
+    Returns ({file: {line: reason}}, {file: reason}).
+    """
     excluded = {}
+    no_points = {}
     with open(path, encoding="utf-8") as handle:
         for number, row in enumerate(handle, 1):
             if not row.strip() or row.startswith("#"):
                 continue
             fields = row.rstrip("\n").split("\t")
-            if len(fields) != 4 or not fields[2].isdigit() or not fields[3].strip():
-                raise ReportError("%s:%d: expected file, anchor, line count and reason"
+            if len(fields) != 4 or not fields[3].strip() or not (
+                    fields[2].isdigit() or fields[2] == "endfunction"):
+                raise ReportError("%s:%d: expected file, anchor, span and reason"
                                   % (path, number))
-            name, anchor, count, reason = fields
+            name, anchor, span, reason = fields
             if name not in rtl_files:
                 raise ReportError("%s:%d: %s is not shipped RTL" % (path, number, name))
+            if anchor == "-" and span == "0":
+                no_points[name] = reason
+                continue
             with open(os.path.join(ROOT, name), encoding="utf-8") as source:
-                lines = source.read().split("\n")
-            hits = [index + 1 for index, text in enumerate(lines) if text.strip() == anchor]
+                lines = [text.strip() for text in source.read().split("\n")]
+            hits = [index + 1 for index, text in enumerate(lines) if text == anchor]
             if len(hits) != 1:
                 raise ReportError("%s:%d: anchor found %d times in %s: %s"
                                   % (path, number, len(hits), name, anchor))
-            for line in range(hits[0], hits[0] + int(count)):
+            first = hits[0]
+            if span == "endfunction":
+                ends = [index + 1 for index in range(first, len(lines))
+                        if lines[index] == "endfunction"]
+                if not anchor.startswith("function") or not ends:
+                    raise ReportError("%s:%d: no function to its end at %s:%d"
+                                      % (path, number, name, first))
+                last = ends[0]
+            else:
+                last = first + int(span) - 1
+            for line in range(first, last + 1):
                 excluded.setdefault(name, {})[line] = reason
-    return excluded
+    return excluded, no_points
 
 
 def load_cover_list(path):
@@ -189,7 +210,7 @@ def main():
 
     try:
         rtl_files = shipped_files(args.rtl)
-        excluded = load_exclusions(args.exclude, rtl_files)
+        excluded, no_points = load_exclusions(args.exclude, rtl_files)
         wanted = load_cover_list(args.cover)
         merged, info = merge(data_files, args.out)
         points = read_points(merged)
@@ -203,6 +224,12 @@ def main():
     rows = []
     totals = [0, 0, 0, 0, 0]
     for name in rtl_files:
+        if name in no_points:
+            if name in line_counts:
+                failures.append("%s is listed as holding no coverage points, but has some" % name)
+            else:
+                print("coverage: %s has no coverage points: %s" % (name, no_points[name]))
+            continue
         if name not in line_counts:
             failures.append("no coverage points in %s" % name)
             continue
