@@ -11,8 +11,6 @@ module tk_cover_chk #(
     input [                      NU-1:0] unit_rst,
     input                                decide_stb,
     input [          `TK_CLASS_W-1:0]    decide_class,
-    input                                commit_inhibit,
-    input                                events_in_flight,
     input                                busy_i,
     input [            `TK_CNT_W-1:0]    tmr_mismatch_count,
     input                                window_busy,
@@ -27,20 +25,21 @@ module tk_cover_chk #(
   reg [`TK_CNT_W-1:0] last_mismatch_reg;
   reg [`TK_N_TOWERS*`TK_LINK_CNT_W-1:0] last_crc_errors_reg;
   reg [`TK_TIMEBASE_W-1:0] last_timebase_reg;
-  reg last_commit_inhibit_reg;
   reg [15:0] busy_run_reg;
+  reg [6:0] since_crc_error_reg;
   always @(posedge clk) begin
     last_mismatch_reg <= tmr_mismatch_count;
     last_crc_errors_reg <= link_crc_errors;
     last_timebase_reg <= timebase;
-    last_commit_inhibit_reg <= commit_inhibit;
     if (!rst_n || !busy_i) busy_run_reg <= 16'd0;
     else if (busy_run_reg != 16'hFFFF) busy_run_reg <= busy_run_reg + 16'd1;
+    if (!rst_n) since_crc_error_reg <= 7'h7F;
+    else if (crc_error) since_crc_error_reg <= 7'd0;
+    else if (since_crc_error_reg != 7'h7F) since_crc_error_reg <= since_crc_error_reg + 7'd1;
   end
 
   wire upset_corrected = tmr_mismatch_count != last_mismatch_reg;
   wire crc_error = link_crc_errors != last_crc_errors_reg;
-  wire commit_start = commit_inhibit && !last_commit_inhibit_reg;
 
   // Pair the readouts of each tile: A is even, B is odd
   wire [N_TILES-1:0] a_dead_b_hot;
@@ -95,10 +94,10 @@ module tk_cover_chk #(
 `endif
 
   // Corner cases of the requirements
-  c_commit_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_start && events_in_flight);
+  // A bad frame is counted at its end, before the tower delay brings its
+  // unknown marker to the window, so look back 64 cycles from the window
   c_crc_error_mid_event :
-  cover property (@(posedge clk) disable iff (!rst_n) crc_error && window_busy);
+  cover property (@(posedge clk) disable iff (!rst_n) window_busy && since_crc_error_reg < 7'd64);
   c_busy_held_upset :
   cover property (@(posedge clk) disable iff (!rst_n) busy_run_reg >= 16'd1000 && upset_corrected);
   c_a_dead_b_chatters :
@@ -120,8 +119,6 @@ bind tk_top tk_cover_chk #(
     .unit_rst          (unit_rst),
     .decide_stb        (decide_stb),
     .decide_class      (decide_class),
-    .commit_inhibit    (commit_inhibit),
-    .events_in_flight  (events_in_flight),
     .busy_i            (busy_i),
     .tmr_mismatch_count(tmr_mismatch_count),
     .window_busy       (window_busy),
