@@ -34,7 +34,7 @@ TB_CASES := latency_96_w1 latency_96_w32 latency_192_w1 latency_192_w32 latency_
 	random_3 random_4 random_5 random_6 random_7 neural storm smoke pps
 
 # Cases written for coverage holes
-TB_CASES += busy_upset
+TB_CASES += busy_upset storm_saturate
 
 # Watched units and the case that carries traffic through their local reset
 TB_UNITS := cond link health coinc spike l1 l2 trigger cfg evt_out

@@ -2,6 +2,7 @@
 
 from tkmodel import casekit
 from tkmodel import config as C
+from tkmodel.neural import encode_row
 
 
 def busy_upset(stim):
@@ -21,4 +22,33 @@ def busy_upset(stim):
 
 busy_upset.seed = 14
 
-CASES = {"busy_upset": busy_upset}
+def storm_saturate(stim):
+    """A tile storm into core 0 long enough to drive its membranes to the lower limit."""
+    storm_tiles = (0, 16, 32)
+    rows = [(0, 0, row, encode_row(tile, [-32] * 8)) for row, tile in enumerate(storm_tiles)]
+    stim.load_weights(rows)
+
+    # Take the least leak, and leave the stormed tiles to the health monitor unmasked
+    fields = [(C.CORE + 4, 0, 4, 15), (C.HM_CTRL, 0, 1, 0)]
+    for tile in storm_tiles:
+        fields += [(C.TILE + 8 * tile, 0, 4, 1), (C.TILE + 8 * tile, 4, 6, 0)]
+        fields += [(C.TILE + 8 * tile, 16, 4, 1), (C.TILE + 8 * tile, 20, 6, 0)]
+    origin = casekit.setup(stim, fields=fields)
+    gen = casekit.generator(stim)
+
+    # Storm for 750 ticks, at most 96 down per tick, past the 32,768 of the limit
+    start = origin + 200
+    stop = start + 12000
+    for tile in storm_tiles:
+        gen.chatter(2 * tile, start, stop)
+        gen.chatter(2 * tile + 1, start, stop)
+    cycle = origin + 100
+    while cycle < stop + 1000:
+        gen.gamma(int(gen.rng.integers(0, 16)), cycle, energy=150.0)
+        cycle += 997
+    casekit.finish(stim, cycle)
+
+
+storm_saturate.seed = 53
+
+CASES = {"busy_upset": busy_upset, "storm_saturate": storm_saturate}
