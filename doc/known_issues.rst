@@ -23,16 +23,28 @@ Verification
   is tested by writing near-wrap values into all three copies of a counter in
   the ``counters`` unit test, and the top-level ``tb_counter_wrap`` case wraps
   the 16-bit time base and prescale counts only.
-- ``make ci`` took 35 minutes on 8 cores in a fresh clone, over the aim of
-  ten minutes. Most of it is Verilator compiling the unit testbenches and the
-  30 mutant copies.
-- Line and branch coverage, the layout flow (``make pnr``), the equivalence
-  check of routed netlists and the gate-level test are not run yet.
+- A full ``.ci/run`` has not been timed in a fresh clone since coverage, the
+  proofs and the Icarus case joined ``make ci``, on 8 cores or on 2. The aim
+  is half an hour on 8 cores and well under two hours on 2. See the README
+  for the stage times measured so far.
+- ``make mutants`` fails. The runner counted a mutant as killed whenever the
+  text ``FAIL`` and the test name appeared in the log, and make echoes the
+  build recipes of most unit tests, which hold that text. Judged by the
+  verdict lines, 9 of the 23 rows outside the configuration and leaf units
+  survive their tests: M02, M06, M08, M16, M21, M23, M24, M25 and M29. Each
+  needs a new test, a proof of equivalence or a waiver.
+- Verilator places line points in procedural code only. Continuous
+  assignments, which carry much of the datapath (``tk_top.v``, the SEC-DED
+  coders, the CRC step), are outside the line and branch figures.
+- The layout flow (``make pnr``), the equivalence check of routed netlists
+  and the gate-level test are not run yet.
 - The single-copy upset test has been run on the RTL only. The same test on a
   routed netlist, asked for by the second review, waits for the layout flow.
-- The top-level smoke case under Icarus takes about 16 minutes (an 8-minute
-  compile and under 20 cycles per second), so it runs under ``make test-long``
-  and not in ``make test``.
+- Only the smoke case runs at the top level under Icarus, and it is the
+  longest test of ``make test``. On a loaded machine the compile took 18.5
+  minutes and the case ran 7,091 cycles at 9 cycles per second. The proof-size
+  build cannot stand in, because the model writes event files for the
+  full-size block only.
 - No top-level case cuts a message with a local reset of the event output, so
   the abort word and the resend are covered by the ``evt_out_reset`` unit test
   only.
