@@ -138,17 +138,18 @@ mutants:
 # cache. Every stage runs even when an earlier one fails.
 CI_DIR := $(BUILD)/ci
 CI_SIDE := lint elab formal
+CI_LATE := coverage-report mutants
 
-.PHONY: ci $(addprefix ci-,$(CI_SIDE) test coverage-report mutants)
+.PHONY: ci $(addprefix ci-,$(CI_SIDE) test $(CI_LATE))
 
 ci:
 	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
 	@echo "ci: $(JOBS) jobs, logs in $(CI_DIR)"
 	@$(MAKE) --no-print-directory -j 4 $(addprefix ci-,$(CI_SIDE) test)
-	@$(MAKE) --no-print-directory ci-coverage-report ci-mutants
+	@$(MAKE) --no-print-directory $(addprefix ci-,$(CI_LATE))
 	@echo "ci: results"
 	@failed=0; \
-	for stage in $(CI_SIDE) test coverage-report mutants; do \
+	for stage in $(CI_SIDE) test $(CI_LATE); do \
 		if [ -f $(CI_DIR)/$$stage.result ]; then cat $(CI_DIR)/$$stage.result; \
 		else echo "FAIL $$stage: no result"; fi; \
 		grep -q '^PASS' $(CI_DIR)/$$stage.result 2>/dev/null || failed=1; \
@@ -157,7 +158,7 @@ ci:
 	exit $$failed
 
 # Run one stage and record its verdict and time. The tests print as they run.
-$(addprefix ci-,$(CI_SIDE) coverage-report mutants): ci-%:
+$(addprefix ci-,$(CI_SIDE) $(CI_LATE)): ci-%:
 	@echo "ci: $* started"
 	@start=$$(date +%s); \
 	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
