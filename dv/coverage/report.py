@@ -219,7 +219,7 @@ def main():
         print("FAIL coverage: %s" % error)
         return 1
 
-    # Line and branch figures per shipped file
+    # Count lines and branches per shipped file
     branch_counts = branches(points)
     rows = []
     totals = [0, 0, 0, 0, 0]
@@ -269,7 +269,7 @@ def main():
     if branch_figure < args.minimum:
         failures.append("branch coverage %.1f %% is under %.0f %%" % (branch_figure, args.minimum))
 
-    # Cover points of the test plan, then any other cover property found
+    # Report the cover points of the test plan, then any other cover property
     found = cover_points(points)
     print("cover points of the test plan:")
     for name, meaning in wanted:
