@@ -101,9 +101,24 @@ def merge(data_files, out_dir):
     return merged, info
 
 
+RECORD = re.compile(r"C '((?:\x01[^\x01\x02]+\x02[^\x01]*)+)' (\d+)$")
+
+
+def check_data(path):
+    """Refuse a run's data file with a line that is neither the header nor a record,
+    since verilator_coverage skips such lines without a word."""
+    with open(path, encoding="utf-8", errors="strict") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if number == 1 and line.startswith("# SystemC::Coverage"):
+                continue
+            if not RECORD.match(line):
+                raise ReportError("%s:%d: unparsed line: %r" % (path, number, line[:120]))
+
+
 def read_points(path):
     """Points of the merged data: (fields, count) for every record."""
-    record = re.compile(r"C '((?:\x01[^\x01\x02]+\x02[^\x01]*)+)' (\d+)$")
+    record = RECORD
     points = []
     with open(path, encoding="utf-8", errors="strict") as handle:
         for number, line in enumerate(handle, 1):
@@ -212,6 +227,8 @@ def main():
         rtl_files = shipped_files(args.rtl)
         excluded, no_points = load_exclusions(args.exclude, rtl_files)
         wanted = load_cover_list(args.cover)
+        for path in data_files:
+            check_data(path)
         merged, info = merge(data_files, args.out)
         points = read_points(merged)
         line_counts = read_lines(info)
