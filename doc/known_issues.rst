@@ -30,9 +30,9 @@ Verification
 - ``make mutants`` fails. The runner counted a mutant as killed whenever the
   text ``FAIL`` and the test name appeared in the log, and make echoes the
   build recipes of most unit tests, which hold that text. Judged by the
-  verdict lines, 9 of the 23 rows outside the configuration and leaf units
-  survive their tests: M02, M06, M08, M16, M21, M23, M24, M25 and M29. Each
-  needs a new test, a proof of equivalence or a waiver.
+  verdict lines, 21 of the 30 rows are killed and 9 survive their tests: M02,
+  M06, M08, M16, M21, M23, M24, M25 and M29. Each needs a new test, a proof of
+  equivalence or a waiver.
 - Verilator places line points in procedural code only. Continuous
   assignments, which carry much of the datapath (``tk_top.v``, the SEC-DED
   coders, the CRC step), are outside the line and branch figures.
