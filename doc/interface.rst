@@ -660,7 +660,8 @@ later word, and COMMIT_REFUSED reports the first refused word. Unmapped
 addresses in the shadow range are held like mapped ones during a commit, then
 complete with PSLVERR. A mask request that arrives during a sequence always
 starts one more sequence. COMMIT_BUSY also covers mask and safe sequences, and
-safe loads count in neither half of COMMIT_COUNT. INIT_BUSY lasts 455 cycles.
+safe loads count in neither half of COMMIT_COUNT. A mask update that joins a host
+or safe sequence counts in COMMIT_COUNT[31:16]. INIT_BUSY lasts 455 cycles.
 
 Modes
 ~~~~~
@@ -965,7 +966,9 @@ Offset   Name              Acc   Content
 0x0610   MASKLOG_POP       WO    Any write removes the oldest entry
 =======  ================  ====  ========================================================
 
-The mask log holds 32 entries and behaves as the fault log.
+With the fault log empty, FAULT_HEAD, FAULT_TIME_LO and FAULT_TIME_HI read zero.
+The mask log holds 32 entries and behaves as the fault log, and its head
+registers likewise read zero while it is empty.
 
 Neural weights
 ~~~~~~~~~~~~~~

@@ -301,9 +301,10 @@ module tk_cfg_regs #(
       readable_o = 1'b1;
       case (addr)
         `TK_REG_FAULT_STATUS: rdata_o = {fault_overflow_i, 10'd0, fault_level_i};
-        `TK_REG_FAULT_HEAD: rdata_o = {fault_valid_i, 19'd0, fault_cause_i, 4'd0, fault_unit_i};
-        `TK_REG_FAULT_TIME_LO: rdata_o = fault_time_i[31:0];
-        `TK_REG_FAULT_TIME_HI: rdata_o = {16'd0, fault_time_i[47:32]};
+        `TK_REG_FAULT_HEAD:
+        rdata_o = fault_valid_i ? {1'b1, 19'd0, fault_cause_i, 4'd0, fault_unit_i} : 32'd0;
+        `TK_REG_FAULT_TIME_LO: rdata_o = fault_valid_i ? fault_time_i[31:0] : 32'd0;
+        `TK_REG_FAULT_TIME_HI: rdata_o = fault_valid_i ? {16'd0, fault_time_i[47:32]} : 32'd0;
         `TK_REG_FAULT_POP: writable_o = 1'b1;
         `TK_REG_WD_RESETS: rdata_o = {16'd0, wd_reset_count_i};
         default: readable_o = 1'b0;
@@ -313,9 +314,10 @@ module tk_cfg_regs #(
       case (addr)
         `TK_REG_MASKLOG_STATUS: rdata_o = {masklog_overflow_i, 10'd0, masklog_level_i};
         `TK_REG_MASKLOG_HEAD:
-        rdata_o = {masklog_valid_i, 19'd0, masklog_cause_i, masklog_new_mask_i, masklog_readout_i};
-        `TK_REG_MASKLOG_TIME_LO: rdata_o = masklog_time_i[31:0];
-        `TK_REG_MASKLOG_TIME_HI: rdata_o = {16'd0, masklog_time_i[47:32]};
+        rdata_o = masklog_valid_i ?
+            {1'b1, 19'd0, masklog_cause_i, masklog_new_mask_i, masklog_readout_i} : 32'd0;
+        `TK_REG_MASKLOG_TIME_LO: rdata_o = masklog_valid_i ? masklog_time_i[31:0] : 32'd0;
+        `TK_REG_MASKLOG_TIME_HI: rdata_o = masklog_valid_i ? {16'd0, masklog_time_i[47:32]} : 32'd0;
         `TK_REG_MASKLOG_POP: writable_o = 1'b1;
         default: readable_o = 1'b0;
       endcase

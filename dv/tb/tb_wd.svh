@@ -348,7 +348,7 @@ task wd_final;
         tb_fail($sformatf("fault log holds %0d entries after the expected ones", value[5:0]));
       end
       apb_read_ok(`TK_REG_FAULT_HEAD, value);
-      if (value[31]) tb_fail($sformatf("FAULT_HEAD %h valid on an empty log", value));
+      if (value !== 32'd0) tb_fail($sformatf("FAULT_HEAD %h on an empty log, expected 0", value));
       wait_cycles(2);
       if (fault_irq_o !== 1'b0) tb_fail("fault_irq_o high with the fault log empty");
       $display("[%0d] %0d fault entries read back as expected", cyc, wd_fault_count);

@@ -161,15 +161,15 @@ task automatic test_regs();
     rd_check(base + 12, {16'd0, link_loss[16*t+:16]});
   end
   rd_check(`TK_REG_FAULT_STATUS, {fault_overflow, 10'd0, fault_level});
-  rd_check(`TK_REG_FAULT_HEAD, {fault_valid, 19'd0, fault_cause, 4'd0, fault_unit});
-  rd_check(`TK_REG_FAULT_TIME_LO, fault_time[31:0]);
-  rd_check(`TK_REG_FAULT_TIME_HI, {16'd0, fault_time[47:32]});
+  rd_check(`TK_REG_FAULT_HEAD, fault_valid ? {1'b1, 19'd0, fault_cause, 4'd0, fault_unit} : 32'd0);
+  rd_check(`TK_REG_FAULT_TIME_LO, fault_valid ? fault_time[31:0] : 32'd0);
+  rd_check(`TK_REG_FAULT_TIME_HI, fault_valid ? {16'd0, fault_time[47:32]} : 32'd0);
   rd_check(`TK_REG_WD_RESETS, {16'd0, wd_resets});
   rd_check(`TK_REG_MASKLOG_STATUS, {masklog_overflow, 10'd0, masklog_level});
-  rd_check(`TK_REG_MASKLOG_HEAD, {masklog_valid, 19'd0, masklog_cause, masklog_new, masklog_readout
-           });
-  rd_check(`TK_REG_MASKLOG_TIME_LO, masklog_time[31:0]);
-  rd_check(`TK_REG_MASKLOG_TIME_HI, {16'd0, masklog_time[47:32]});
+  rd_check(`TK_REG_MASKLOG_HEAD, masklog_valid ?
+           {1'b1, 19'd0, masklog_cause, masklog_new, masklog_readout} : 32'd0);
+  rd_check(`TK_REG_MASKLOG_TIME_LO, masklog_valid ? masklog_time[31:0] : 32'd0);
+  rd_check(`TK_REG_MASKLOG_TIME_HI, masklog_valid ? {16'd0, masklog_time[47:32]} : 32'd0);
   rd_check(`TK_REG_NN_ECC_COUNT, {l1_unc + l2_unc, l1_corr + l2_corr});
   rd_check(`TK_REG_NN_INVALID, {l2_invalid, l1_invalid});
   for (int k = 0; k < 24; k++) begin
