@@ -4,12 +4,23 @@ BUILD ?= build
 SBY ?= sby
 
 # Longest first, so that they start first
-FORMAL_PROOFS := decision_latency flight_fifo flight_code atomic_commit live_dead watchdog_progress tmr_upset
+FORMAL_PROOFS := decision_latency flight_fifo flight_code flight_fifo_bmc decision_latency_bmc \
+	atomic_commit live_dead watchdog_progress tmr_upset
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS ?= $(shell nproc)
-FORMAL_TIMEOUT ?= 600
 FORMAL_KNOWN ?= dv/known_failures.txt
 FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla timeout
+
+# Run one proof per core, never more than the cores this process may use
+FORMAL_CORES := $(shell nproc 2>/dev/null || echo 1)
+FORMAL_JOBS ?= $(FORMAL_CORES)
+FORMAL_JOBS_RUN = $(shell echo $$(( $(FORMAL_JOBS) < $(FORMAL_CORES) ? $(FORMAL_JOBS) : $(FORMAL_CORES) )))
+
+# Time limits. The undecided unbounded trigger proofs get a short one, because they are
+# known failures and would otherwise hold a core for the whole limit.
+FORMAL_TIMEOUT ?= 600
+FORMAL_UNDECIDED := decision_latency flight_fifo flight_code
+FORMAL_UNDECIDED_TIMEOUT ?= 180
+formal_timeout = $(if $(filter $(1),$(FORMAL_UNDECIDED)),$(FORMAL_UNDECIDED_TIMEOUT),$(FORMAL_TIMEOUT))
 
 .PHONY: formal formal-run formal-tools $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -18,8 +29,9 @@ FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla timeout
 formal: formal-tools
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs, $(FORMAL_JOBS_RUN) at a time"
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(FORMAL_JOBS) formal-run; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(FORMAL_JOBS_RUN) formal-run; \
 	echo "formal: all proofs ended after $$(( $$(date +%s) - start )) s"
 	@failed=0; known=0; \
 	for proof in $(FORMAL_PROOFS); do \
@@ -46,16 +58,17 @@ formal-run: $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Run one proof and write its result line. A prove task is unbounded and a bmc task is
 # bounded by the depth in its .sby file. A time-out, an error or an undecided proof fails.
+# The time-out stops the whole process group, solvers included.
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@echo "formal: $* started, log in $(FORMAL_DIR)/$*.log"
 	@mode=$$(sed -n 's/^mode *//p' formal/$*/$*.sby); depth=$$(sed -n 's/^depth *//p' formal/$*/$*.sby); \
-	if [ "$$mode" = prove ]; then scope=unbounded; else scope="bounded, depth $$depth"; fi; \
+	if [ "$$mode" = prove ]; then scope=unbounded; else scope="bounded, depth $$depth cycles"; fi; \
 	rm -rf $(FORMAL_DIR)/$*; start=$$(date +%s); \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* formal/$*/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	timeout $(call formal_timeout,$*) $(SBY) -f -d $(FORMAL_DIR)/$* formal/$*/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	status=$$(awk 'NR == 1 {print $$1}' $(FORMAL_DIR)/$*/status 2>/dev/null); \
 	if [ $$rc -eq 0 ] && [ "$$status" = PASS ]; then line="PASS $*: $$scope, $$seconds s"; \
-	elif [ $$rc -eq 124 ]; then line="FAIL $*: timed out after $(FORMAL_TIMEOUT) s ($$scope)"; \
+	elif [ $$rc -eq 124 ]; then line="FAIL $*: timed out after $(call formal_timeout,$*) s ($$scope)"; \
 	else line="FAIL $*: $${status:-ERROR} (sby exit $$rc, $$scope, $$seconds s)"; fi; \
 	echo "$$line" > $(FORMAL_DIR)/$*.result; echo "formal: $$line"
