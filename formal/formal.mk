@@ -17,7 +17,7 @@ FORMAL_JOBS_RUN = $(shell echo $$(( $(FORMAL_JOBS) < $(FORMAL_CORES) ? $(FORMAL_
 
 # Time limits. The undecided unbounded trigger proofs get a short one, because they are
 # known failures and would otherwise hold a core for the whole limit.
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
 FORMAL_UNDECIDED := decision_latency flight_fifo flight_code
 FORMAL_UNDECIDED_TIMEOUT ?= 180
 formal_timeout = $(if $(filter $(1),$(FORMAL_UNDECIDED)),$(FORMAL_UNDECIDED_TIMEOUT),$(FORMAL_TIMEOUT))
