@@ -11,24 +11,26 @@ Verification
 
 - The unbounded trigger proofs ``flight_code``, ``flight_fifo`` and
   ``decision_latency`` (the queue never full at any occupancy, and exactly one
-  decision at t0 + L for any L and W) were not decided at the shipped queue
-  depth of 128: the solver had not finished after about ten minutes of
+  decision at t0 + L for any L and W) are not decided at the shipped queue
+  depth of 128. The solver had not finished after about ten minutes of
   processor time per part. The same harness proves all three parts on copies
   of the trigger with the queue cut to 8 and to 32 entries, which checks the
-  invariants but is not a proof of the product. The run time grew about ten
-  to thirty times from 8 to 32 entries. The three proofs stay in
-  ``make formal``, time out after 600 s and are listed in
-  ``dv/known_failures.txt``. Until they close, the never-full rule at full
-  occupancy and the decision timing are shown only by simulation
-  (``trigger_latency`` reaches 127 entries and ``formal_props_teamsim`` 125)
-  and by the checker assertions. They replace the earlier bounded trigger
-  proofs (L = 96 for 100 cycles, L = 255 for 120 cycles). A bounded run of the
-  new harness with every part checked reached only 12 of 100 cycles in the
-  time tried.
-- ``make formal`` took 10 minutes on 8 cores of a shared machine, because the
-  three unbounded trigger proofs run until their time limit of 600 s. On 2
-  cores they run two at a time, so about 20 minutes are expected, which was
-  not measured. The other proofs took 73 s together on two cores.
+  invariants but is not a proof of the product. The three proofs stay in
+  ``make formal``, are stopped after 180 s and are listed in
+  ``dv/known_failures.txt``.
+- The trigger properties are proved at the shipped queue depth only by the
+  bounded proofs. ``flight_fifo_bmc`` shows the queue never full for 120
+  cycles from reset with L = 255 and W = 1, which fills at most about 60 of
+  the 128 entries. ``decision_latency_bmc`` shows the decision timing for 100
+  cycles from reset with L = 96 and W = 1, which covers only the first two
+  decisions. Both take about three minutes on one core, so neither was taken
+  deeper. Full occupancy, other values of L and W and later decisions are
+  shown only by simulation (``trigger_latency`` reaches 127 entries and
+  ``formal_props_teamsim`` 125) and by the checker assertions.
+- ``make formal`` took 213 s on 8 cores of a shared machine and 696 s on 2
+  cores (``taskset -c 0,1``). The three undecided proofs use 540 s of
+  processor time of this. On the 2 cores, which other work shared,
+  ``flight_fifo_bmc`` took 457 s of its 900 s limit.
 - The trigger proofs leave out upsets in the in-flight queue and changes of L
   or W while events are in flight.
 - The watchdog proof holds the timeout constant through a run and leaves out a
