@@ -23,12 +23,12 @@ Verification
   cycles from reset with L = 255 and W = 1, which fills at most about 60 of
   the 128 entries. ``decision_latency_bmc`` shows the decision timing for 100
   cycles from reset with L = 96 and W = 1, which covers only the first two
-  decisions. Both take about three minutes on one core, so neither was taken
-  deeper. Full occupancy, other values of L and W and later decisions are
+  decisions. Each takes three to five minutes on one core, so neither was
+  taken deeper. Full occupancy, other values of L and W and later decisions are
   shown only by simulation (``trigger_latency`` reaches 127 entries and
   ``formal_props_teamsim`` 125) and by the checker assertions.
-- ``make formal`` took 213 s on 8 cores of a shared machine and 696 s on 2
-  cores (``taskset -c 0,1``). The three undecided proofs use 540 s of
+- ``make formal`` took 213 s and 292 s in two runs on 8 cores of a shared
+  machine, and 696 s on 2 cores (``taskset -c 0,1``). The three undecided proofs use 540 s of
   processor time of this. On the 2 cores, which other work shared,
   ``flight_fifo_bmc`` took 457 s of its 900 s limit.
 - The trigger proofs leave out upsets in the in-flight queue and changes of L
