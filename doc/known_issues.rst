@@ -28,9 +28,9 @@ Verification
   shown only by simulation (``trigger_latency`` reaches 127 entries and
   ``formal_props_teamsim`` 125) and by the checker assertions.
 - ``make formal`` took 213 s and 292 s in two runs on 8 cores of a shared
-  machine, and 696 s on 2 cores (``taskset -c 0,1``). The three undecided proofs use 540 s of
-  processor time of this. On the 2 cores, which other work shared,
-  ``flight_fifo_bmc`` took 457 s of its 900 s limit.
+  machine, and 696 s on 2 cores (``taskset -c 0,1``). The three undecided
+  proofs use 540 s of processor time of this. On the 2 cores, which other work
+  shared, ``flight_fifo_bmc`` took 457 s of its 900 s limit.
 - The trigger proofs leave out upsets in the in-flight queue and changes of L
   or W while events are in flight.
 - The watchdog proof holds the timeout constant through a run and leaves out a
