@@ -68,10 +68,22 @@ module tk_coinc_cond #(
   reg periodic_reg;
   wire restart = flush_i | restart_reg;
   wire reload = restart | periodic_reg;
-  wire [`TK_CAL_PERIOD_W-1:0] period_last = cfg_cal_period_i - 1'b1;
-  wire period_one = (cfg_cal_period_i == {{(`TK_CAL_PERIOD_W - 1) {1'b0}}, 1'b1});
   wire remain_one = (remain_reg == {{(`TK_CAL_PERIOD_W - 1) {1'b0}}, 1'b1});
-  wire periodic_next = (|cfg_cal_period_i) & (reload ? period_one : remain_one);
+
+  // Decode the period a cycle ahead, so the late flush meets only the reload
+  // select. The active set is stable for at least one cycle before a flush,
+  // and these registers reload every cycle, through reset as well.
+  reg [`TK_CAL_PERIOD_W-1:0] period_last_reg;
+  reg period_one_reg;
+  reg period_on_reg;
+
+  always @(posedge clk) begin
+    period_last_reg <= cfg_cal_period_i - 1'b1;
+    period_one_reg  <= (cfg_cal_period_i == {{(`TK_CAL_PERIOD_W - 1) {1'b0}}, 1'b1});
+    period_on_reg   <= |cfg_cal_period_i;
+  end
+
+  wire periodic_next = period_on_reg & (reload ? period_one_reg : remain_one);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -80,7 +92,7 @@ module tk_coinc_cond #(
       periodic_reg <= 1'b0;
     end else begin
       restart_reg  <= 1'b0;
-      remain_reg   <= reload ? period_last : remain_reg - 1'b1;
+      remain_reg   <= reload ? period_last_reg : remain_reg - 1'b1;
       periodic_reg <= periodic_next;
     end
   end

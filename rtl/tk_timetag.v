@@ -469,10 +469,24 @@ module tk_timetag (
       .mismatch_o(state_mismatch[1])
   );
 
-  // The count always runs one ahead of the cycle field
-  wire [CYC_W-1:0] cyc_inc = cyc + 1'b1;
+  // The count always runs one ahead of the cycle field. Compare the two a
+  // cycle late from registers, because the increment and the compare behind
+  // the voters do not fit one cycle. A broken step then stops the beat one
+  // cycle later.
+  reg [CYC_W-1:0] step_count_reg;
+  reg [CYC_W-1:0] step_cyc_inc_reg;
 
-  assign legal_o = spacing_legal && (count[CYC_W-1:0] == cyc_inc);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_count_reg   <= {{(CYC_W - 1) {1'b0}}, 1'b1};
+      step_cyc_inc_reg <= {{(CYC_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      step_count_reg   <= count[CYC_W-1:0];
+      step_cyc_inc_reg <= cyc + 1'b1;
+    end
+  end
+
+  assign legal_o = spacing_legal && (step_count_reg == step_cyc_inc_reg);
 
   assign time_tag_o = {sec, cyc};
   assign flywheel_o = flywheel;
