@@ -96,8 +96,9 @@ class MaskTimeline:
 class HealthMonitor:
     """Rate, hot, dead and stuck classification per readout at its visits."""
 
-    def __init__(self, cfg, runs, pulses, end, time_tag):
+    def __init__(self, cfg, runs, pulses, end, time_tag, epochs=None):
         self.cfg = cfg
+        self.epochs = epochs or [(0, cfg)]
         self.end = end
         self.time_tag = time_tag
         self.count = [0] * N_RO
@@ -117,28 +118,37 @@ class HealthMonitor:
         i = bisect_right(starts, low) - 1
         return i >= 0 and runs[i][1] >= high
 
+    def cfg_at(self, cycle):
+        starts = [c for c, _ in self.epochs]
+        return self.epochs[bisect_right(starts, cycle) - 1][1]
+
     def _run(self, runs, pulses):
-        cfg = self.cfg
         sweeps = self.end // SWEEP + 1
         counter = 0
         for sweep in range(sweeps):
-            last = counter >= cfg.hm_window - 1
+            # Refuse a window end that depends on when a new HM_WINDOW arrives in the sweep
+            first, final = sweep * SWEEP, sweep * SWEEP + SWEEP + 1
+            last = counter >= self.cfg_at(first).hm_window - 1
+            if last != (counter >= self.cfg_at(final).hm_window - 1):
+                raise ValueError("health window end in sweep %d depends on a new HM_WINDOW, move the commit" % sweep)
             for r in range(N_RO):
                 visit = sweep * SWEEP + r
                 if visit >= self.end:
                     break
+                cfg = self.cfg_at(visit)
+                limits = self.cfg_at(visit + 2)
                 p = pulses[r]
                 new = bisect_left(p, visit) - bisect_left(p, visit - SWEEP)
                 cnt = self.count[r] + new
                 before = (self.hot[r], self.dead[r], self.stuck[r])
-                if cnt >= cfg.hot_on:
+                if cnt >= limits.hot_on:
                     self.hot[r] = 1
                 if last:
-                    if cnt < cfg.hot_off:
+                    if cnt < limits.hot_off:
                         self.hot[r] = 0
-                    if cnt < cfg.dead_on:
+                    if cnt < limits.dead_on:
                         self.dead[r] = 1
-                    elif cnt >= cfg.dead_off:
+                    elif cnt >= limits.dead_off:
                         self.dead[r] = 0
                     self.last_count[r] = cnt
                     cnt = 0
@@ -147,7 +157,7 @@ class HealthMonitor:
                     self.high_time[r] = min(self.high_time[r] + SWEEP, 1 << 24)
                 else:
                     self.high_time[r] = 0
-                self.stuck[r] = 1 if self.high_time[r] >= cfg.stuck else 0
+                self.stuck[r] = 1 if self.high_time[r] >= limits.stuck else 0
                 after = (self.hot[r], self.dead[r], self.stuck[r])
                 if after != before or last:
                     self.status_history[r].append((visit, self.last_count[r]) + after)

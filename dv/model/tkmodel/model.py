@@ -112,6 +112,24 @@ def builtin_set(active):
     return cfg
 
 
+def _health_fields(view):
+    return (view.hm_window, view.hot_on, view.hot_off, view.dead_on, view.dead_off, view.stuck, view.automask,
+            tuple(view.override))
+
+
+def _health_epochs(epochs):
+    """Epochs in which a field of the health monitor changes."""
+    kept = []
+    for cycle, view in epochs:
+        if not kept or _health_fields(view) != _health_fields(kept[-1][1]):
+            kept.append((cycle, view))
+    return kept
+
+
+def _health_key(epochs):
+    return [(c, _health_fields(v)) for c, v in epochs]
+
+
 class Model:
     def __init__(self, stim):
         self.stim = stim
@@ -129,19 +147,26 @@ class Model:
             cfg0.time_nominal, cfg0.time_tolerance, stim.pps, [(c, v) for c, v in stim.mtime], self.horizon
         )
         self._conditioner_inputs()
-        self.health = HealthMonitor(cfg0, self.runs, self.pulses, self.end + 1024, self.time)
+        health_epochs = [(0, cfg0)]
+        self.health = HealthMonitor(cfg0, self.runs, self.pulses, self.end + 1024, self.time, health_epochs)
         self._links()
 
-        # Drains depend on the events in flight, which depend on the sequences
+        # Drains depend on the events in flight, which depend on the sequences, and the
+        # health monitor's thresholds depend on the sets the sequences load
         self.drains = {}
         settled = False
-        for _ in range(6):
+        for _ in range(8):
             self._commits()
             self._conditioner()
             self._windows()
-            if all(self.drains.get(k) == c.hint for k, c in enumerate(self.commits)):
+            epochs = _health_epochs(self._epochs())
+            same_health = _health_key(epochs) == _health_key(health_epochs)
+            if same_health and all(self.drains.get(k) == c.hint for k, c in enumerate(self.commits)):
                 settled = True
                 break
+            if not same_health:
+                health_epochs = epochs
+                self.health = HealthMonitor(cfg0, self.runs, self.pulses, self.end + 1024, self.time, epochs)
         if not settled:
             raise ModelError("commit sequences do not settle, change the case")
         self.warnings += self.window_warnings
