@@ -83,10 +83,11 @@ class FaultLog:
 
 
 class Reset:
-    def __init__(self, unit, start, late):
+    def __init__(self, unit, start, late, held=None):
         self.unit = unit
         self.start = start
         self.late = late
+        self.held = held
 
     @property
     def span(self):
@@ -121,6 +122,7 @@ class Watchdog:
         self.unsure_ticks = set()
         self.inhibit_spans = [r.span for r in self.resets if r.unit in INHIBIT_UNITS]
         self.dead_spans = [r.span for r in self.resets if r.unit in DEAD_UNITS]
+        self.dead_spans += [(r.held, r.start) for r in self.resets if r.held is not None]
         self.unavailable_spans = [r.span for r in self.resets if r.unit == COND]
 
     @staticmethod
@@ -162,7 +164,10 @@ class Watchdog:
                 if last < restart:
                     raise WatchdogError("unit %d: last beat at %d before its timer restarts" % (unit, last))
                 late = STUCK_LATE if level == "stuck" else 0
-                resets.append(Reset(unit, last + timeout + 1, late))
+
+                # A trigger stuck on its deadtime count stays dead until its reset
+                held = cycle if level == "stuck" and unit == TRIGGER else None
+                resets.append(Reset(unit, last + timeout + 1, late, held))
                 restart = last + timeout + 1 + late + SPAN
                 high_since = None
         resets.sort(key=lambda r: r.start)
@@ -235,6 +240,10 @@ class Watchdog:
 
     def decision_dead(self, decision):
         for reset in self.resets:
+            if reset.held is not None and reset.held <= decision - 1 < reset.start:
+                if decision - 1 <= reset.held + STUCK_LATE:
+                    raise WatchdogError("decision at %d near the landing of a stuck hook" % decision)
+                return True
             if reset.unit in DECISION_UNITS:
                 low, high = reset.span
                 if reset.late and (low <= decision - 1 < low + reset.late or high - reset.late <= decision - 1 < high):
