@@ -116,6 +116,11 @@ def stuck(unit):
         stim.stuck(at, unit)
         start = at + timeout
 
+        # Hold busy over the landing of a trigger hook, whose held deadtime is dead from there on
+        if unit == W.TRIGGER:
+            stim.set_busy(at - 32, 1)
+            stim.set_busy(at + 32, 0)
+
         # Hold busy over the reset, whose start is known to two cycles
         stim.set_busy(start - 32, 1)
         stim.set_busy(start + W.STUCK_LATE + W.SPAN + 32, 0)
@@ -139,7 +144,7 @@ AUTO_RO = 30
 
 def safe_mode(stim):
     """Four spike encoder resets in one period load the built-in set, and a host commit leaves it."""
-    words = [(C.CTRL, IRQ_EN), (C.LATENCY, 160), (C.HM_WINDOW, 16), (C.HM_STUCK, 2048)]
+    words = [(C.CTRL, IRQ_EN), (C.LATENCY, 160), (C.HM_STUCK, 2048)]
     words += _timeouts(SAFE_TIMEOUT, [W.SPIKE])
     fields = [(C.TILE + 8 * (FORCE_ON_RO // 2), 12, 2, C.FORCE_ON), (C.TILE + 8 * (FORCE_OFF_RO // 2), 28, 2, C.FORCE_OFF)]
     origin = casekit.setup(stim, words=words, fields=fields)
