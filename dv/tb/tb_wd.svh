@@ -175,6 +175,12 @@ always @(negedge clk) begin
   if (wd_stuck_due) begin
     wd_stuck_due = 1'b0;
     $display("[%0d] stuck state forced into unit %0d", cyc, wd_stuck_unit);
+
+    // The triplet checkers see the forced copies change with no load, so assertions
+    // are off while the hook forces them and for the next three edges after it
+`ifndef TB_SYSTF
+    $assertoff;
+`endif
     if (wd_stuck_unit < 0 || wd_stuck_unit > 15) begin
       tb_fail($sformatf("no unit %0d", wd_stuck_unit));
 `ifdef TB_STUCK_FRONT
@@ -193,8 +199,6 @@ always @(negedge clk) begin
       tb_fail($sformatf("no stuck-state hook for unit %0d", wd_stuck_unit));
     end
 
-    // The triplet checkers see the forced copies change with no load, so
-    // assertions stay off for the next three edges
 `ifndef TB_SYSTF
     $assertoff;
 `endif
