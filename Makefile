@@ -132,7 +132,7 @@ coverage-report:
 # One-line RTL mutants of the units that have joined CI
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run --ci --build $(BUILD) --jobs $(JOBS)
+	$(PYTHON) dv/mutants/mutants.py run --ci --build $(BUILD) --jobs $(JOBS) --known dv/known_failures.txt
 
 # Continuous integration: the README's test command. Lint, elaboration and the
 # proofs run beside the tests, each into its own log. Coverage reads the runs

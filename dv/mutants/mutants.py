@@ -271,6 +271,16 @@ def run(args):
     if os.path.exists(waiver_path):
         with open(waiver_path, encoding="utf-8") as handle:
             waived = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    # Survivors listed as known failures are reported apart and do not fail the run
+    listed = set()
+    if args.known and os.path.exists(args.known):
+        with open(args.known, encoding="utf-8") as handle:
+            for line in handle:
+                name = line.split("#", 1)[0].strip().split(" ", 1)[0]
+                if name.startswith("mutant_"):
+                    listed.add(name[len("mutant_"):])
+    known_survivors = []
+    waived_survivors = []
     known_rows = [row for row in rows if row["unit"] in units]
     for row in rows:
         if row["unit"] not in units:
@@ -296,12 +306,21 @@ def run(args):
                 elapsed), flush=True)
             if verdict.startswith("killed"):
                 killed += 1
+                if row["id"] in listed:
+                    print("    %s is listed as a known survivor but was killed: remove its line" % row["id"])
             elif verdict in ("no-build", "line-gone"):
                 print("    %s must leave the table: %s" % (row["id"], verdict))
                 survivors.append(row["id"])
-            elif row["id"] not in waived:
+            elif row["id"] in waived:
+                waived_survivors.append(row["id"])
+            elif row["id"] in listed:
+                known_survivors.append(row["id"])
+            else:
                 survivors.append(row["id"])
-    print("mutants: %d killed, %d not killed" % (killed, len(survivors)))
+    print("mutants: %d killed, %d waived, %d known survivors, %d other survivors" % (
+        killed, len(waived_survivors), len(known_survivors), len(survivors)))
+    if known_survivors:
+        print("KNOWN mutants: %s survive and are listed as known failures" % " ".join(sorted(known_survivors)))
     if survivors:
         print("FAIL mutants: %s" % " ".join(survivors))
         return 1
@@ -325,6 +344,7 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--ids", default="")
+    run_parser.add_argument("--known", default="", help="known failures file; mutant_ID lines list survivors")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
