@@ -3,10 +3,18 @@
 `timescale 1ns / 1ps
 `include "tk_defs.vh"
 
+// Build with fewer engines and outputs to exercise the field padding
+`ifndef TB_N_ENG
+`define TB_N_ENG 16
+`endif
+`ifndef TB_N_OUT
+`define TB_N_OUT 16
+`endif
+
 module tb_evt_out;
 
-  localparam N_ENG = 16;
-  localparam N_OUT = 16;
+  localparam N_ENG = `TB_N_ENG;
+  localparam N_OUT = `TB_N_OUT;
   localparam MAX_CYCLES = 400000;
 
   reg clk = 1'b0;
