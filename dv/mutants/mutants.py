@@ -198,7 +198,7 @@ def copy_tree(dest):
     if os.path.exists(dest):
         shutil.rmtree(dest)
     os.makedirs(dest)
-    for entry in ("rtl", "dv", "tools", "Makefile"):
+    for entry in ("rtl", "dv", "tools", "syn", "Makefile"):
         src = os.path.join(ROOT, entry)
         if os.path.isdir(src):
             shutil.copytree(src, os.path.join(dest, entry),
@@ -208,6 +208,15 @@ def copy_tree(dest):
 
 
 def run_one(row, work, timeout):
+    # A mutant proved equivalent is proved again instead of tested
+    if os.path.exists(os.path.join(HERE, "equiv", row["id"] + ".eqy")):
+        proc = subprocess.run([sys.executable, os.path.join(HERE, "equiv", "prove.py"), row["id"]],
+                              env=dict(os.environ, BUILD=os.path.dirname(work)),
+                              capture_output=True, text=True, check=False)
+        os.makedirs(work, exist_ok=True)
+        with open(os.path.join(work, "equiv-%s.log" % row["id"]), "w", encoding="utf-8") as handle:
+            handle.write(proc.stdout + proc.stderr)
+        return "proved equivalent" if proc.returncode == 0 else "survived (proof failed)"
     dest = os.path.join(work, row["id"])
     copy_tree(dest)
     path = os.path.join(dest, row["file"])
@@ -242,6 +251,9 @@ def run_one(row, work, timeout):
         # A compile error is no kill, whatever the test then prints
         if "Exiting due to" in log or "I give up" in log or "error(s) during elaboration" in log:
             return "no-build"
+        # A make file or include missing from the copy is no kill either
+        if "No rule to make target" in log or re.search(r"\.mk:\d+: .*No such file", log):
+            return "no-build"
         # Judge by verdict lines only, because make echoes recipes that hold the
         # text of a FAIL message
         verdicts = [line for line in log.splitlines() if line.startswith(("PASS ", "FAIL "))]
@@ -265,6 +277,7 @@ def run(args):
     os.makedirs(work, exist_ok=True)
     print("mutants: running %d of the table's rows" % len(rows), flush=True)
     killed = 0
+    proved = 0
     survivors = []
     waived = set()
     waiver_path = os.path.join(HERE, "waivers.txt")
@@ -296,12 +309,15 @@ def run(args):
                 elapsed), flush=True)
             if verdict.startswith("killed"):
                 killed += 1
+            elif verdict == "proved equivalent":
+                proved += 1
             elif verdict in ("no-build", "line-gone"):
                 print("    %s must leave the table: %s" % (row["id"], verdict))
                 survivors.append(row["id"])
             elif row["id"] not in waived:
                 survivors.append(row["id"])
-    print("mutants: %d killed, %d not killed" % (killed, len(survivors)))
+    print("mutants: %d killed, %d proved equivalent, %d not killed" % (killed, proved,
+                                                                      len(survivors)))
     if survivors:
         print("FAIL mutants: %s" % " ".join(survivors))
         return 1

@@ -1,0 +1,79 @@
+#!/usr/bin/env python3
+"""Equivalence proofs of mutants: apply one row to a copy, then run its eqy script."""
+
+import os
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
+TABLE = os.path.join(os.path.dirname(HERE), "mutants.tsv")
+
+
+def find_row(ident):
+    with open(TABLE, encoding="utf-8") as handle:
+        for line in handle:
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] == ident:
+                return fields
+    return None
+
+
+def prove(ident, build):
+    print("equiv: %s" % ident, flush=True)
+    script = os.path.join(HERE, ident + ".eqy")
+    row = find_row(ident)
+    if row is None or not os.path.exists(script):
+        print("FAIL equiv %s: no table row or no eqy script" % ident)
+        return False
+    path, old, new = row[2], row[6], row[7]
+
+    # Apply the mutant to a copy of its file
+    work = os.path.join(build, "equiv", ident)
+    os.makedirs(work, exist_ok=True)
+    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    matches = [number for number, text in enumerate(lines) if text.strip() == old]
+    if len(matches) != 1:
+        print("FAIL equiv %s: the old text is not on exactly one line" % ident)
+        return False
+    lines[matches[0]] = lines[matches[0]].replace(old, new)
+    gate = os.path.join(work, os.path.basename(path))
+    with open(gate, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+
+    # Fill in the paths and run eqy
+    with open(script, encoding="utf-8") as handle:
+        text = handle.read().replace("@ROOT@", ROOT).replace("@GATE@", gate)
+    config = os.path.join(work, ident + ".eqy")
+    with open(config, "w", encoding="utf-8") as handle:
+        handle.write(text)
+    proc = subprocess.run(["eqy", "-f", "-j", os.environ.get("JOBS", "2"), "-d", os.path.join(work, "eqy"), config], cwd=work,
+                          capture_output=True, text=True, check=False)
+    log = proc.stdout + proc.stderr
+    with open(os.path.join(work, "eqy.log"), "w", encoding="utf-8") as handle:
+        handle.write(log)
+    passed = os.path.exists(os.path.join(work, "eqy", "PASS")) and "DONE (PASS, rc=0)" in log
+    if proc.returncode != 0 or not passed:
+        print(log[-3000:])
+        print("FAIL equiv %s: eqy did not prove equivalence (see %s)" % (ident, work))
+        return False
+    print("PASS equiv %s" % ident)
+    return True
+
+
+def main():
+    build = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build")))
+    idents = sys.argv[1:]
+    if not idents:
+        idents = sorted(name[:-4] for name in os.listdir(HERE) if name.endswith(".eqy"))
+    failed = [ident for ident in idents if not prove(ident, build)]
+    if failed:
+        print("FAIL equiv: %s" % " ".join(failed))
+        return 1
+    print("PASS equiv")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
