@@ -20,37 +20,37 @@ that covers it. Test names are the names that ``make test`` prints.
      - Openers were levels. A calorimeter flag held for a whole frame with W = 4 opened three windows, so one photon got three decisions.
      - High
      - Every opener source is edge-detected on its own after stretching.
-     - coinc_directed (one window per particle for all 32 x 32 window and stretch settings), tb_one_particle_* cases, formal decision_latency
+     - coinc_directed (one window per particle for all 32 x 32 window and stretch settings), tb_one_particle_* cases, formal decision_latency_bmc (bounded, see known issues)
    * - 2
      - W = 1 and L = 255 with a window every cycle put about 250 events into a 128-entry in-flight queue.
      - High
      - One re-arm cycle follows each window, so events are at least W + 1 apart and 128 entries suffice.
-     - coinc_directed (openers every cycle, events W + 1 apart), trigger_latency (127 events in flight), the never-full assertion in tk_trigger_chk, tb_min_spacing, formal flight_fifo (bounded, see known issues)
+     - coinc_directed (openers every cycle, events W + 1 apart), trigger_latency (127 events in flight), the never-full assertion in tk_trigger_chk, tb_min_spacing, formal flight_fifo_bmc (bounded, see known issues)
    * - 3
      - A commit made every cycle from its start dead, so events already in flight were decided dead and the loss was counted twice.
      - High
      - Window inhibition does not make an event in flight dead. Those events are decided on the old configuration.
-     - tb_commit_in_flight, cfg_commit
+     - tb_commit_in_flight, tb_commit_drain (an event opening in the cycle before the inhibit, decisions and dead cycles exact), cfg_commit
    * - 4
      - Auto-mask and host configuration shared one commit of the whole shadow set, so a half-written host shadow went live with a mask change, or a host commit undid the auto-mask.
      - High
      - The monitor keeps its own triplicated auto-mask. A host commit copies the shadow set only, a mask update applies only the staged mask, and requests on one cycle share one sequence.
-     - health_mon, cfg_commit (host commit and mask request on one cycle), tb_hot_readout
+     - health_mon, cfg_commit (host commit and mask request on one cycle), tb_commit_with_mask, tb_commit_before_mask, tb_mask_mid_physics, tb_hot_readout
    * - 5
      - The output unit waiting on TREADY, or a silent link, stopped its heartbeat, and the watchdog reset it in mid-message.
      - High
      - Heartbeats come from internal progress that does not depend on inputs. TVALID never falls before a handshake.
-     - evt_out (TREADY held low, heartbeat gap measured), link_rx (silent link), fault_mgr, tb_backpressure
+     - evt_out (TREADY held low, heartbeat gap measured), link_rx (silent link), fault_mgr, tb_backpressure, tb_long_waits (TREADY low, busy held and a silent link, each for ten timeouts, no reset and no lost message), tb_stuck_* (a stuck unit stops beating and is reset)
    * - 6
      - A local reset of the trigger unit lost the in-flight events, and a reset of the coincidence unit let a cleared delay line read as no hit.
      - High
      - The in-flight queue and its timer survive a trigger reset. Windows are inhibited during and after front-end and trigger resets, and tiles and towers read unknown until the unit settles.
-     - trigger_latency (local resets with events in flight), coinc_directed (local reset inside an open window), tb_local_reset_trigger, tb_local_reset_coinc
+     - trigger_latency (local resets with events in flight), coinc_directed (local reset inside an open window), tb_local_reset_* (every unit, decisions and counters checked against the model, an access in the first cycle after each reset)
    * - 7
      - Spike overflow and weight errors arose after the event's flags had entered the in-flight queue, so a corrupt neural vector was accepted unflagged.
      - Medium
      - Neural flags travel per tick with the layer-2 output and join the event with its neural vector.
-     - neural (overflow flag per tick), tb_storm, tb_upset
+     - neural (overflow flag per tick), tb_storm, tb_storm_high, tb_upset
    * - 8
      - The neural window was taken from t0, but the encoder bins earlier, so about one event in eight lost its own tick.
      - Medium
@@ -80,7 +80,7 @@ that covers it. Test names are the names that ``make test`` prints.
      - Synthesis can merge the three copies of a triplicated register, which share clock, reset and next value, and reduce the voter to a wire. Every RTL test still passes.
      - High
      - The copies carry keep attributes, synthesis is told to keep them, and a test synthesizes the register and counts three flops per bit.
-     - leaf_tmr_keep (three flops per bit after synthesis), make synth (every triplicated bit checked)
+     - leaf_tmr_keep (three flops per bit after synthesis), make synth (every triplicated bit checked), make gates-upset (single-copy upsets in the routed unit netlists)
    * - 14
      - An upset in a stored t0 of the in-flight queue moved its due time into the past, so the head never left and every later decision was missed.
      - High
@@ -100,4 +100,4 @@ that covers it. Test names are the names that ``make test`` prints.
      - A local reset of the event output lost the cut message and the messages of events accepted during the reset.
      - High
      - Output reset and settle count as dead, the message queue survives the reset, a cut message is closed with an abort word and sent again, and its slot is freed only after the complete message.
-     - evt_out_reset (150 abort words and resends, no message lost), tb_local_reset_evt_out
+     - evt_out_reset (150 abort words and resends, no message lost), tb_local_reset_evt_out, tb_evt_out_cut (closing word and resend at the ports)

@@ -505,7 +505,8 @@ Word  Name      Content
 
 The CRC is the common CRC-32 (reflected polynomial 0x04C11DB7, initial value
 0xFFFFFFFF, final XOR 0xFFFFFFFF, as in zlib) over the words' bytes in order,
-least significant byte of each word first. TLAST is set on word 7 only.
+least significant byte of each word first. TLAST is set on word 7 only. In a build with fewer than 16 engines or output
+neurons, the unused upper bits of the ENGINES and NEURAL fields are zero.
 Messages leave in decision order. With a the accept cycle of a message and h
 the cycle of the TLAST handshake of the message before it, word 0 is driven
 with TVALID high from cycle max(a + 2, h + 2), and every later word from the

@@ -1,97 +1,63 @@
 Known issues
 ============
 
-Each entry names a test, target or feature that does not yet meet the
-requirements, with the reason. Tests listed here stay in the suite, and
-``dv/known_failures.txt`` names the failing ones so that ``make test`` reports
-them apart.
+Each entry names a test, target, figure or design weakness that does not yet
+meet the requirements, with its reason. Tests listed here stay in the suite,
+and ``dv/known_failures.txt`` names the failing ones so that ``make test`` and
+``make formal`` report them apart.
 
 Verification
 ------------
 
-- The unbounded trigger proofs ``flight_code``, ``flight_fifo`` and
-  ``decision_latency`` (the queue never full at any occupancy, and exactly one
-  decision at t0 + L for any L and W) are not decided at the shipped queue
-  depth of 128. The solver had not finished after about ten minutes of
-  processor time per part. The same harness proves all three parts on copies
-  of the trigger with the queue cut to 8 and to 32 entries, which checks the
-  invariants but is not a proof of the product. The three proofs stay in
-  ``make formal``, are stopped after 180 s and are listed in
-  ``dv/known_failures.txt``.
-- The trigger properties are proved at the shipped queue depth only by the
-  bounded proofs. ``flight_fifo_bmc`` shows the queue never full for 120
-  cycles from reset with L = 255 and W = 1, which fills at most about 60 of
-  the 128 entries. ``decision_latency_bmc`` shows the decision timing for 100
-  cycles from reset with L = 96 and W = 1, which covers only the first two
-  decisions. Each takes three to five minutes on one core, so neither was
-  taken deeper. Full occupancy, other values of L and W and later decisions are
-  shown only by simulation (``trigger_latency`` reaches 127 entries and
-  ``formal_props_teamsim`` 125) and by the checker assertions.
-- ``make formal`` took 213 s and 292 s in two runs on 8 cores of a shared
-  machine, and 696 s on 2 cores (``taskset -c 0,1``). The three undecided
-  proofs use 540 s of processor time of this. On the 2 cores, which other work
-  shared, ``flight_fifo_bmc`` took 457 s of its 900 s limit.
-- The trigger proofs leave out upsets in the in-flight queue and changes of L
-  or W while events are in flight.
-- The watchdog proof holds the timeout constant through a run and leaves out a
-  timeout of 0, which acts as 1.
-- No 32-bit event or class counter can wrap in simulation time. Counter wrap
-  is tested by writing near-wrap values into all three copies of a counter in
-  the ``counters`` unit test, and the top-level ``tb_counter_wrap`` case wraps
-  the 16-bit time base and prescale counts only.
-- A full ``.ci/run`` has not been timed in a fresh clone since coverage, the
-  proofs and the Icarus case joined ``make ci``, on 8 cores or on 2. The aim
-  is half an hour on 8 cores and well under two hours on 2. See the README
-  for the stage times measured so far.
-- ``make mutants`` fails. The runner counted a mutant as killed whenever the
-  text ``FAIL`` and the test name appeared in the log, and make echoes the
-  build recipes of most unit tests, which hold that text. Judged by the
-  verdict lines, 21 of the 30 rows are killed and 9 survive their tests: M02,
-  M06, M08, M16, M21, M23, M24, M25 and M29. Each needs a new test, a proof of
-  equivalence or a waiver.
-- Verilator places line points in procedural code only. Continuous
-  assignments, which carry much of the datapath (``tk_top.v``, the SEC-DED
-  coders, the CRC step), are outside the line and branch figures.
-- The layout flow (``make pnr``), the equivalence check of routed netlists
-  and the gate-level test are not run yet.
-- The single-copy upset test has been run on the RTL only. The same test on a
-  routed netlist, asked for by the second review, waits for the layout flow.
-- Only the smoke case runs at the top level under Icarus, and it is the
-  longest test of ``make test``. On a loaded machine the compile took 18.5
-  minutes and the case ran 7,091 cycles at 9 cycles per second. The proof-size
-  build cannot stand in, because the model writes event files for the
-  full-size block only.
-- No top-level case cuts a message with a local reset of the event output, so
-  the abort word and the resend are covered by the ``evt_out_reset`` unit test
-  only.
-- The ``msg_rel_commit`` and ``dead_rel_commit`` lines of the event file format
-  are not implemented in the testbench, and no periodic-trigger case is
-  checked at the top level, because the periodic phase starts at a flush cycle
-  that the model cannot predict.
+- The unbounded trigger proofs ``flight_code``, ``flight_fifo`` and ``decision_latency`` (queue never full at any occupancy, one decision at t0 + L for any L and W) are undecided at the shipped queue depth of 128, because the solver had not finished after ten minutes per part. They pass on copies of the trigger with 8 and 32 entries, which is no proof of the product, and stay in ``make formal`` as known failures, stopped after 180 s.
+- The bounded trigger proofs are shallow, because each takes three to five minutes on one core. ``flight_fifo_bmc`` runs 120 cycles (about 60 of 128 entries) and ``decision_latency_bmc`` 100 cycles (the first two decisions, L = 96, W = 1). Full occupancy and other L and W are shown by simulation (``trigger_latency``, ``tb_min_spacing``, ``formal_props_teamsim``) and the checker assertions only.
+- The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
+- The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
+- No 32-bit event or class counter wraps in simulation time, because that takes 2^32 events. Counter wrap is tested by near-wrap values written into all three copies in the ``counters`` unit test, and ``tb_counter_wrap`` wraps the 16-bit time base and the prescale counts.
+- MUTANTS_LINE
+- The heartbeats from each unit's own control, the counters unit as a watched unit and the shadow scrubber change the architecture, and no design review by reviewers outside the design has been held for them.
+- Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
+- Five lines and nine branches are not reached by any test (three lines in the fault manager, one in the health monitor, one in the weight port), because no case drives those corner conditions. ``make coverage`` lists them in ``build/coverage/missed.txt``.
+- Only the smoke case runs at the top level under Icarus, because Icarus runs the full block at 9 to 20 cycles per second and the model writes event files for the full-size block only.
+- The top-level stuck-state cases check the start of each local reset to within three cycles, because the beat phase of a unit at the moment of the deposit is not visible at the ports.
+- The model refuses windows around a reset of the link group and windows open when a conditioner reset starts, so their unknown flags are checked in the unit tests only.
+- No case crosses a WD_WINDOW period boundary with resets on both sides, because the specification does not give the phase of the period timer.
+- The model does not follow the pending spike counts through a spike encoder reset, and the top level does not check what a health monitor reset does to classification, the mask log and HM_STATUS, because those cases avoid the affected readouts and ticks. The unit tests cover both.
+- No top-level case raises CFG_ECC, CFG_CRC, WEIGHT_ECC or FLIGHT_ECC together with a watchdog fault, so the mixed order of the fault log is tested only in the ``fault_mgr`` unit test, which raises all 17 sources in one cycle.
+- The CFG_CRC detection delay is not specified to the cycle, so ``tb_safe_load`` places its safe sequence relative to COMMIT_TIME rather than predicting it.
+- The older top-level cases check dead cycles only as totals between the origin and final snapshots, so a dead run off by one cycle passes them. The commit and watchdog cases use timed snapshots.
+- The stuck-state hooks and ``force_cfg`` turn every assertion off for a few cycles around a deposit, because the triplet checkers see three copies change with no load.
+- The ``ctl`` upset kind picks triplets by instance name, so a rename shrinks its pool without a warning, and only an empty pool fails the test.
+- Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
+- GATES_LINES
 
 Design
 ------
 
-- The shadow configuration set has no scrubber. A single-bit error is
-  corrected on every read, but two upsets in one shadow word between host
-  writes make it uncorrectable, which refuses the next commit and enters safe
-  mode.
-- The CRC accumulator used during a configuration copy, and the read-back
-  register of the background sweep, are not triplicated. An upset there during
-  a copy gives a false CRC fault, which leads to a safe load.
-- The heartbeats of the health monitor and of the three neural units follow
-  the time base from the counters unit rather than a counter of their own. A
-  stuck time base would therefore stop them all, together with the trigger.
-- A byte slip of a locked link is recovered within 42 cycles of the first
-  frame at the new alignment, because lock must first drop after four
-  discarded frames. The 32-cycle relock bound holds from the first clean frame
-  after the loss.
+- A single upset in the trigger's per-stage uncorrectable flags (``s1_uncorr_reg`` to ``s3_uncorr_reg``) decides a good event DEAD, because these pipeline flags are single flops.
+- A single upset in a synchronizer flop of ``pps_i`` makes a false PPS edge, and one of ``busy_i`` miscounts one cycle as dead or live, because synchronizer flops cannot be voted before the edge is known.
+- The fault log and mask log entries are stored without protection, so an upset can corrupt a logged time tag, unit or cause.
+- A deadtime count corrupted in all three copies keeps the trigger dead until its watchdog timeout plus 16 cycles, because the trigger holds an illegal state until its local reset.
+- A time tag whose count and cycle field disagree (an upset in two copies) cannot be repaired by a local reset of COUNT, which resets repeatedly until safe mode. Only a global reset recovers it, because the time tag survives local resets.
+- Local resets of COUNT that come more often than the PPS period keep the time tag from re-acquiring PPS while it flywheels, because each reset clears the spacing measurement.
+- A stopped time base silences TRIGGER as well as COUNT, because the trigger's beat checks that the time base moves.
+- The link receiver's lock state (lock flag, lock slot, expected sequence, discard count) is not triplicated, so an upset can drop lock and leave the tower unknown for a few frames with no fault logged.
+- The health monitor's hot and dead flags, pre-counters, visit pipeline and rate RAM are not hardened, so an upset can stage a false mask bit and mask a readout for up to one rate window.
+- The weight bank's port registers and scrub slot are single flops, so an upset can write a stale or misplaced row that passes ECC and stays wrong until the host rewrites it.
+- The per-tick flag registers of layer 1 and layer 2 are single flops, so an upset can mark one tick NEURAL_HELD or WEIGHT_UNCORR, which the degradation policy may veto.
+- The queue pointers of the tower delays are not triplicated, because their voter missed the clock, so an upset can lose or replay tower states until the next flush or coincidence reset.
+- An upset in the configuration copy pipeline (``decode_index``, ``load_*``, the shadow read data) during a commit can load one wrong active word without a CRC fault, because the copy CRC is taken from the read-back of the loaded word.
+- An upset of the shadow read-valid flag during a host shadow read leaves PREADY low until the next commit read or a CFG local reset, and the CFG heartbeat continues, because every state stays legal.
+- An upset in the APB slave's state register can start a spurious health or weight request, because the slave's state is a single register.
+- Two upsets in one shadow word within one scrub sweep (1,792 cycles when idle) are uncorrectable and lead to a safe load. This is the residual limit of the SEC-DED shadow set.
+- A tick sequencer or health sweep that leaves step runs at the wrong phase for a whole WD_TIMEOUT before its reset. Neural ticks are flagged NEURAL_HELD meanwhile, but health visits read the wrong readouts.
+- The mismatch outputs of the triplets added in this design are not counted in a register, so corrected upsets in them are not visible to software.
+- A byte slip of a locked link is recovered within 42 cycles of the first frame at the new alignment, because lock must first drop after four discarded frames. The 32-cycle relock bound holds from the first clean frame after the loss.
 
 Implementation
 --------------
 
-- Timing is met only before placement (``make synth``, +0.49 ns at 10.42 ns
-  at the slow corner). Hold, placed wire delays and the fast corner wait for
-  the layout flow, which has not been run.
-- The input and output delays of the ports (3.10 ns, 30 percent of the cycle)
-  are an assumed budget, because the integrating system has not given one.
+IMPL_LINES
+- The input and output delays of the ports (3.10 ns maximum, 0.50 ns minimum) are an assumed budget, because the integrating system has not given one.
+- The testbench's design walk (``dv/tb/tb_vpi.c``) holds 131,072 scopes, so a much larger design would overflow it. Gate-level netlists skip the cells for this reason.
+CI_LINE

@@ -129,7 +129,7 @@ module tk_timetag (
 
   // Split every wide sum in two halves with a carry select. The halves are
   // kept, because synthesis otherwise rebuilds each sum as one ripple chain.
-  localparam ADDS = 11;
+  localparam ADDS = 12;
   localparam LOW_W = WIDE_W / 2;
   localparam HIGH_W = WIDE_W - LOW_W;
 
@@ -332,7 +332,17 @@ module tk_timetag (
   assign add_carry[10] = 1'b1;
   assign sec_inc = add_sum[10*WIDE_W+:SEC_W];
 
-  wire unused_sum = ^{add_sum[7*WIDE_W+CYC_W], add_sum[10*WIDE_W+SEC_W+:WIDE_W-SEC_W]};
+  // Step the cycle field for the beat's step check
+  wire [WIDE_W-1:0] cyc_inc_wide;
+
+  assign add_a[11*WIDE_W+:WIDE_W] = {{(WIDE_W - CYC_W) {1'b0}}, cyc};
+  assign add_b[11*WIDE_W+:WIDE_W] = ZERO;
+  assign add_carry[11] = 1'b1;
+  assign cyc_inc_wide = add_sum[11*WIDE_W+:WIDE_W];
+
+  wire unused_sum = ^{
+    add_sum[7*WIDE_W+CYC_W], add_sum[10*WIDE_W+SEC_W+:WIDE_W-SEC_W], cyc_inc_wide[WIDE_W-1:CYC_W]
+  };
   wire [SEC_W-1:0] sec_restart = pending_valid ? pending_sec : sec_inc;
 
   always @(*) begin
@@ -482,7 +492,7 @@ module tk_timetag (
       step_cyc_inc_reg <= {{(CYC_W - 1) {1'b0}}, 1'b1};
     end else begin
       step_count_reg   <= count[CYC_W-1:0];
-      step_cyc_inc_reg <= cyc + 1'b1;
+      step_cyc_inc_reg <= cyc_inc_wide[CYC_W-1:0];
     end
   end
 

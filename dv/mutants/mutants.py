@@ -198,7 +198,7 @@ def copy_tree(dest):
     if os.path.exists(dest):
         shutil.rmtree(dest)
     os.makedirs(dest)
-    for entry in ("rtl", "dv", "tools", "Makefile"):
+    for entry in ("rtl", "dv", "tools", "syn", "Makefile"):
         src = os.path.join(ROOT, entry)
         if os.path.isdir(src):
             shutil.copytree(src, os.path.join(dest, entry),
@@ -208,6 +208,15 @@ def copy_tree(dest):
 
 
 def run_one(row, work, timeout):
+    # A mutant proved equivalent is proved again instead of tested
+    if os.path.exists(os.path.join(HERE, "equiv", row["id"] + ".eqy")):
+        proc = subprocess.run([sys.executable, os.path.join(HERE, "equiv", "prove.py"), row["id"]],
+                              env=dict(os.environ, BUILD=os.path.dirname(work)),
+                              capture_output=True, text=True, check=False)
+        os.makedirs(work, exist_ok=True)
+        with open(os.path.join(work, "equiv-%s.log" % row["id"]), "w", encoding="utf-8") as handle:
+            handle.write(proc.stdout + proc.stderr)
+        return "proved equivalent" if proc.returncode == 0 else "survived (proof failed)"
     dest = os.path.join(work, row["id"])
     copy_tree(dest)
     path = os.path.join(dest, row["file"])
@@ -242,9 +251,15 @@ def run_one(row, work, timeout):
         # A compile error is no kill, whatever the test then prints
         if "Exiting due to" in log or "I give up" in log or "error(s) during elaboration" in log:
             return "no-build"
+        # A make file or include missing from the copy is no kill either
+        if "No rule to make target" in log or re.search(r"\.mk:\d+: .*No such file", log):
+            return "no-build"
         # Judge by verdict lines only, because make echoes recipes that hold the
         # text of a FAIL message
         verdicts = [line for line in log.splitlines() if line.startswith(("PASS ", "FAIL "))]
+        # A testbench whose C++ does not compile reports a build failure, which is no kill
+        if any(re.match(r"FAIL [^:]*: (Verilator |Icarus )?(build|compile)", line) for line in verdicts):
+            return "no-build"
         if proc.returncode != 0 or any(line.startswith("FAIL " + test) for line in verdicts):
             return "killed by " + test
         if ("PASS " + test) not in verdicts:
@@ -265,6 +280,7 @@ def run(args):
     os.makedirs(work, exist_ok=True)
     print("mutants: running %d of the table's rows" % len(rows), flush=True)
     killed = 0
+    proved = 0
     survivors = []
     waived = set()
     waiver_path = os.path.join(HERE, "waivers.txt")
@@ -308,6 +324,8 @@ def run(args):
                 killed += 1
                 if row["id"] in listed:
                     print("    %s is listed as a known survivor but was killed: remove its line" % row["id"])
+            elif verdict == "proved equivalent":
+                proved += 1
             elif verdict in ("no-build", "line-gone"):
                 print("    %s must leave the table: %s" % (row["id"], verdict))
                 survivors.append(row["id"])
@@ -317,8 +335,8 @@ def run(args):
                 known_survivors.append(row["id"])
             else:
                 survivors.append(row["id"])
-    print("mutants: %d killed, %d waived, %d known survivors, %d other survivors" % (
-        killed, len(waived_survivors), len(known_survivors), len(survivors)))
+    print("mutants: %d killed, %d proved equivalent, %d waived, %d known survivors, %d other survivors" % (
+        killed, proved, len(waived_survivors), len(known_survivors), len(survivors)))
     if known_survivors:
         print("KNOWN mutants: %s survive and are listed as known failures" % " ".join(sorted(known_survivors)))
     if survivors:
