@@ -132,7 +132,6 @@ module tk_evt_out #(
   reg [31:0] out_data_reg;
   reg [31:0] crc_reg;
   reg fold_pending_reg;
-  reg fold_first_reg;
   wire [31:0] crc_sent;
   wire progress_mismatch;
   wire index_mismatch;
@@ -189,7 +188,7 @@ module tk_evt_out #(
       message_word = {
         22'h00_0000, head_record[REC_MODE+:`TK_MODE_W], head_record[REC_LATENCY+:`TK_LAT_W]
       };
-      default: message_word = ~crc_sent;
+      default: message_word = 32'h0000_0000;
     endcase
   end
 
@@ -197,13 +196,10 @@ module tk_evt_out #(
   // register, so the CRC starts from a flop and not from the word select.
   // The CRC word is loaded one cycle after the last data word at the
   // earliest, so it and the abort word take the fold that is still pending.
-  wire [31:0] crc_base;
   wire [31:0] crc_folded;
 
-  assign crc_base = fold_first_reg ? CRC_INIT : crc_reg;
-
   tk_crc32 u_crc (
-      .crc_i (crc_base),
+      .crc_i (crc_reg),
       .data_i(out_data_reg),
       .crc_o (crc_folded)
   );
@@ -213,26 +209,30 @@ module tk_evt_out #(
   always @(posedge clk) begin
     if (!rst_n) begin
       fold_pending_reg <= 1'b0;
-      fold_first_reg   <= 1'b0;
     end else begin
       fold_pending_reg <= load_word && !load_crc;
-      fold_first_reg   <= load_word && (word_index == `TK_MSG_W_HEADER);
     end
   end
 
+  // The pending fold arrives last, so it passes a single select into the
+  // output register. The abort word is the raw CRC of the words sent, the
+  // inverse of a check word.
+  wire load_check = load_abort || load_crc;
+  wire load_header = load_word && (word_index == `TK_MSG_W_HEADER);
+  wire [31:0] check_word = crc_sent ^ {32{!load_abort}};
+
+  // Restart the CRC at every header, check word and abort word
   always @(posedge clk) begin
     if (!rst_n) begin
       out_data_reg <= 32'h0000_0000;
       crc_reg <= CRC_INIT;
-    end else if (load_abort) begin
-      // The abort word is the raw CRC of the words sent, the inverse of a check word
-      out_data_reg <= crc_sent;
-      crc_reg <= CRC_INIT;
-    end else if (load_word) begin
-      out_data_reg <= message_word;
-      crc_reg <= load_crc ? CRC_INIT : crc_sent;
     end else begin
-      crc_reg <= crc_sent;
+      if (load_check) begin
+        out_data_reg <= check_word;
+      end else if (load_word) begin
+        out_data_reg <= message_word;
+      end
+      crc_reg <= (load_check || load_header) ? CRC_INIT : crc_sent;
     end
   end
 
