@@ -15,13 +15,22 @@ module tk_tower_delay_chk #(
     input [$clog2(DEPTH+1)-1:0] level
 );
 
+  // Check only after two reset cycles in a row. The reset synchronizers start
+  // from random flops, so a single low sample at power-up is no reset.
+  logic reset_seen = 1'b0;
+  logic reset_last = 1'b0;
+  always @(posedge clk) begin
+    reset_last <= !rst_n;
+    if (!rst_n && reset_last) reset_seen <= 1'b1;
+  end
+
   // Never lose a change of the tower state
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i) push |-> !full || pop);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || clear_i) push |-> !full || pop);
   a_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i) pop |-> !empty);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || clear_i) pop |-> !empty);
   a_level :
-  assert property (@(posedge clk) disable iff (!rst_n) level <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) level <= DEPTH);
 
   // See how deep the queue gets
   c_half :

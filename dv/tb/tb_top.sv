@@ -663,6 +663,9 @@ module tb;
           @(posedge clk);
           rst_n <= 1'b0;
           for (i = 0; i < a; i = i + 1) @(posedge clk);
+`ifndef TB_SYSTF
+          if (force_hold == 0) $asserton;
+`endif
           rst_n <= 1'b1;
           // Access in the first cycle after the reset
           ticket = apb_push(1'b0, `TK_REG_ID, `TK_ID_VALUE, 32'hFFFF_FFFF, APB_R_CHECK, 0);
@@ -966,7 +969,11 @@ module tb;
     local_setup;
     wd_setup;
 
-    // Quiet ports before the first reset
+    // Quiet ports before the first reset. The reset synchronizers start from
+    // random flops, so the checkers wait until the reset has been held.
+`ifndef TB_SYSTF
+    $assertoff;
+`endif
     rst_n = 1'b0;
     readout_i = {N_RO{1'b0}};
     ro_level = {N_RO{1'b0}};

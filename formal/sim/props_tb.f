@@ -22,6 +22,7 @@ rtl/tk_cfg_commit.v
 rtl/tk_cfg_crc.v
 rtl/tk_cfg_defaults.v
 rtl/tk_cfg_regs.v
+rtl/tk_cfg_scrub.v
 rtl/tk_cfg_shadow.v
 rtl/tk_cfg_sweep.v
 rtl/tk_crc32.v
