@@ -14,7 +14,9 @@ Verification
 - The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
 - No 32-bit event or class counter wraps in simulation time, because that takes 2^32 events. Counter wrap is tested by near-wrap values written into all three copies in the ``counters`` unit test, and ``tb_counter_wrap`` wraps the 16-bit time base and the prescale counts.
-- MUTANTS_LINE
+- Mutants M06 and M25 survive their tests and are listed in ``dv/known_failures.txt``. Each changes the reset value of a register that is never read before it is loaded (the stretchers and the readout synchronizer reset with it), so they look equivalent at their unit's ports, but their eqy proofs did not close because eqy splits the design at the matched registers.
+- Mutants M16 and M24 are waived in ``dv/mutants/waivers.txt``, the two waivers the table allows, as equivalent by reading of the RTL. No eqy proof of either has run.
+- The mutant runner counts any test run that exits non-zero as a kill, so a make error that prints no build failure line would count as one. Verilator and C++ build failures and missing make files count as no build.
 - The heartbeats from each unit's own control, the counters unit as a watched unit and the shadow scrubber change the architecture, and no design review by reviewers outside the design has been held for them.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
 - Five lines and nine branches are not reached by any test (three lines in the fault manager, one in the health monitor, one in the weight port), because no case drives those corner conditions. ``make coverage`` lists them in ``build/coverage/missed.txt``.
@@ -24,12 +26,13 @@ Verification
 - No case crosses a WD_WINDOW period boundary with resets on both sides, because the specification does not give the phase of the period timer.
 - The model does not follow the pending spike counts through a spike encoder reset, and the top level does not check what a health monitor reset does to classification, the mask log and HM_STATUS, because those cases avoid the affected readouts and ticks. The unit tests cover both.
 - No top-level case raises CFG_ECC, CFG_CRC, WEIGHT_ECC or FLIGHT_ECC together with a watchdog fault, so the mixed order of the fault log is tested only in the ``fault_mgr`` unit test, which raises all 17 sources in one cycle.
+- The specification does not give the cycle of the SAFE_MODE log entry, so ``tb_safe_mode`` checks its time tag within 16 cycles of the first copy cycle.
+- The specification does not say which cycle's HM_WINDOW ends a health window at a commit that changes it, so the model refuses such cases.
 - The CFG_CRC detection delay is not specified to the cycle, so ``tb_safe_load`` places its safe sequence relative to COMMIT_TIME rather than predicting it.
 - The older top-level cases check dead cycles only as totals between the origin and final snapshots, so a dead run off by one cycle passes them. The commit and watchdog cases use timed snapshots.
 - The stuck-state hooks and ``force_cfg`` turn every assertion off for a few cycles around a deposit, because the triplet checkers see three copies change with no load.
 - The ``ctl`` upset kind picks triplets by instance name, so a rename shrinks its pool without a warning, and only an empty pool fails the test.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
-- GATES_LINES
 
 Design
 ------
@@ -57,7 +60,16 @@ Design
 Implementation
 --------------
 
-IMPL_LINES
+- The full-size design misses the clock before placement. ``make synth`` on the present RTL gave -0.21 ns at 10.42 ns at the slow corner (8 endpoints, -1.64 ns in total), on paths from configuration word 0 through the tower delay queues of tk_coinc. Two rounds of RTL fixes (the time tag step check, the calibration period decode and the message CRC select) removed -1.86 ns in tk_counters, -0.91 ns on the calibration period of tk_coinc and -1.07 ns in tk_evt_out. A third change, a registered tower delay decode, gave -0.32 ns in the same place and was taken back.
+- ``make pnr``, ``make eqcheck``, ``make gates-xstart`` and ``make gates-upset`` were last run on the design before those three timing fixes, so the layout figures in the README are for that design.
+- The layout is made unit by unit at the proof size (tk_health_mon at full size), because the full block is about 545,000 cells. Paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
+- Hold slack is under the 0.2 ns repair margin at the fast corner in all 12 unit layouts (0.137 ns in tk_neuron_l1 at the least) and in tk_health_mon at the slow corner (0.173 ns), though none is negative, because hold repair stops at zero slack.
+- The top-level smoke case has not been run on the netlist of the present design, because it takes about an hour at 2 cycles per second (``make gates-tb``). It passed on the netlist before this release's heartbeats, shadow scrubber and further triplicated registers.
+- At gate level the netlist shell ties masks, heartbeats and unit resets to idle, so the mask timing, local reset and stuck-state cases cannot run on the netlist.
+- The single-copy upset check of routed netlists runs per unit on random inputs against the RTL, not as the top-level ``tb_upset`` case against the model, because routed netlists exist only per unit.
+- In units with macros the equivalence check runs without the synthesis-stage hints, because the stage files leave the macros undefined. Every proof passed without them.
+- KLayout DRC and LVS of the merged GDS have not been run. The rule checks are the router's and the flow's final check.
+- The two-million-cycle upset run and the 1,250-event acceptance run (``make test-long``) were last run on the design before this release's heartbeats, scrubber and hardening changes.
 - The input and output delays of the ports (3.10 ns maximum, 0.50 ns minimum) are an assumed budget, because the integrating system has not given one.
 - The testbench's design walk (``dv/tb/tb_vpi.c``) holds 131,072 scopes, so a much larger design would overflow it. Gate-level netlists skip the cells for this reason.
 CI_LINE
