@@ -438,9 +438,9 @@ module props_tb;
 
     if (decisions[0] < 10 || decisions[1] < 100 || peak_level[1] < 120 || watch_resets[3] == 0 ||
         watch_resets[0] < 10 || upsets < 100 || snapshots < 10 || active_changes < 5) begin
-      $display("FAIL props_tb: the run did not reach every property");
+      $display("FAIL formal_props_teamsim: the run did not reach every property");
     end else begin
-      $display("PASS props_tb");
+      $display("PASS formal_props_teamsim");
     end
     $finish;
   end
