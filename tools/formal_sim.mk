@@ -8,6 +8,6 @@ FORMAL_SIM_CYCLES ?= 20000
 
 .PHONY: test-formal_props_teamsim
 test-formal_props_teamsim: formal/sim/props_tb.f formal/sim/props_tb.sv dv/checkers/tk_props_chk.sv
-	@dv/tb/run_tb.sh props_tb $(POPPY_SIM) -f formal/sim/props_tb.f --top props_tb \
+	@dv/tb/run_tb.sh formal_props_teamsim $(POPPY_SIM) -f formal/sim/props_tb.f --top props_tb \
 		--seed $(FORMAL_SIM_SEED) --two-state=random:$(FORMAL_SIM_SEED) --two-state-module tk_trigger \
 		+cycles=$(FORMAL_SIM_CYCLES)
