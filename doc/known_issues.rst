@@ -17,9 +17,10 @@ Verification
 - Mutants M06 and M25 survive their tests and are listed in ``dv/known_failures.txt``. Each changes the reset value of a register that is never read before it is loaded (the stretchers and the readout synchronizer reset with it), so they look equivalent at their unit's ports, but their eqy proofs did not close because eqy splits the design at the matched registers.
 - Mutants M16 and M24 are waived in ``dv/mutants/waivers.txt``, the two waivers the table allows, as equivalent by reading of the RTL. No eqy proof of either has run.
 - The mutant runner counts any test run that exits non-zero as a kill, so a make error that prints no build failure line would count as one. Verilator and C++ build failures and missing make files count as no build.
+- A full ``.ci/run`` took 26 minutes on 8 cores and has not been timed on 2 cores. On 2 cores the Icarus compile and smoke case alone take over 13 minutes and the tests about three quarters of their 8-core processor time per core, so about an hour is expected.
 - The heartbeats from each unit's own control, the counters unit as a watched unit and the shadow scrubber change the architecture, and no design review by reviewers outside the design has been held for them.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
-- Five lines and nine branches are not reached by any test (three lines in the fault manager, one in the health monitor, one in the weight port), because no case drives those corner conditions. ``make coverage`` lists them in ``build/coverage/missed.txt``.
+- Three lines and 13 branches of the shipped RTL are not reached by any test (lines in the fault manager, the health monitor and the weight port), because no case drives those corner conditions. ``make coverage`` lists them in ``build/coverage/missed.txt``.
 - Only the smoke case runs at the top level under Icarus, because Icarus runs the full block at 9 to 20 cycles per second and the model writes event files for the full-size block only.
 - The top-level stuck-state cases check the start of each local reset to within three cycles, because the beat phase of a unit at the moment of the deposit is not visible at the ports.
 - The model refuses windows around a reset of the link group and windows open when a conditioner reset starts, so their unknown flags are checked in the unit tests only.
@@ -72,4 +73,3 @@ Implementation
 - The two-million-cycle upset run and the 1,250-event acceptance run (``make test-long``) were last run on the design before this release's heartbeats, scrubber and hardening changes.
 - The input and output delays of the ports (3.10 ns maximum, 0.50 ns minimum) are an assumed budget, because the integrating system has not given one.
 - The testbench's design walk (``dv/tb/tb_vpi.c``) holds 131,072 scopes, so a much larger design would overflow it. Gate-level netlists skip the cells for this reason.
-CI_LINE
