@@ -18,8 +18,8 @@ pnr_flow = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -C $(PNR_D
 pnr_results = $(PNR_DIR)/$(1)/results/ihp-sg13g2/$(1)/base
 pnr_reports = $(PNR_DIR)/$(1)/reports/ihp-sg13g2/$(1)/base
 
-.PHONY: pnr eqcheck $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-reports-,$(PNR_UNITS)) \
-	$(addprefix eqcheck-,$(PNR_UNITS))
+.PHONY: pnr equiv $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-reports-,$(PNR_UNITS)) \
+	$(addprefix equiv-,$(PNR_UNITS))
 
 comma := ,
 space := $(subst ,, )
@@ -30,7 +30,7 @@ pnr:
 	@for unit in $(PNR_UNITS); do \
 		$(MAKE) --no-print-directory pnr-$$unit || echo "pnr: $$unit stopped"; \
 	done
-	@$(MAKE) --no-print-directory eqcheck; status=$$?; \
+	@$(MAKE) --no-print-directory equiv; status=$$?; \
 	$(PYTHON) syn/check_layout.py --macros $(subst $(space),$(comma),$(PNR_MACROS)) \
 		$(foreach u,$(PNR_UNITS),$(call pnr_reports,$(u))) || status=1; \
 	exit $$status
@@ -63,12 +63,12 @@ $(addprefix pnr-reports-,$(PNR_UNITS)): pnr-reports-%:
 # working folder and paths through links, so the inputs go one folder below.
 EQ_BUDGET_S ?= 1200
 
-eqcheck:
+equiv:
 	@status=0; for unit in $(PNR_UNITS); do \
-		$(MAKE) --no-print-directory eqcheck-$$unit || status=1; \
+		$(MAKE) --no-print-directory equiv-$$unit || status=1; \
 	done; exit $$status
 
-$(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%:
+$(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "eqcheck: no routed netlist of $*, run make pnr-$*"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*/eq && mkdir -p $(PNR_DIR)/$*/eq/in
 	@echo "eqcheck: writing the reference of $*"
@@ -86,7 +86,7 @@ $(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%:
 	@echo "eqcheck: routed netlist of $* against its RTL"
 	@cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > run.log 2>&1; code=$$?; \
 		grep "Verdict" run.log | sed 's/.*Verdict/Verdict/' | cut -c1-120; \
-		if [ $$code -eq 0 ]; then echo "PASS eqcheck-$*"; else echo "FAIL eqcheck-$*: exit $$code"; exit 1; fi
+		if [ $$code -eq 0 ]; then echo "PASS equiv-$*"; else echo "FAIL equiv-$*: exit $$code"; exit 1; fi
 
 # Gate-level runs in poppy, four-state from unknown values, with the PDK's cell
 # models and without timing
