@@ -62,7 +62,7 @@ Implementation
 --------------
 
 - The full-size design misses the clock before placement. ``make synth`` on the present RTL gave -0.21 ns at 10.42 ns at the slow corner (8 endpoints, -1.64 ns in total), on paths from configuration word 0 through the tower delay queues of tk_coinc. Two rounds of RTL fixes (the time tag step check, the calibration period decode and the message CRC select) removed -1.86 ns in tk_counters, -0.91 ns on the calibration period of tk_coinc and -1.07 ns in tk_evt_out. A third change, a registered tower delay decode, gave -0.32 ns in the same place and was taken back.
-- ``make pnr``, ``make eqcheck``, ``make gates-xstart`` and ``make gates-upset`` were last run on the design before those three timing fixes, so the layout figures in the README are for that design.
+- ``make pnr``, ``make equiv``, ``make gates-xstart`` and ``make gates-upset`` were last run on the design before those three timing fixes, so the layout figures in the README are for that design.
 - The layout is made unit by unit at the proof size (tk_health_mon at full size), because the full block is about 545,000 cells. Paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
 - Hold slack is under the 0.2 ns repair margin at the fast corner in all 12 unit layouts (0.137 ns in tk_neuron_l1 at the least) and in tk_health_mon at the slow corner (0.173 ns), though none is negative, because hold repair stops at zero slack.
 - The top-level smoke case has not been run on the netlist of the present design, because it takes about an hour at 2 cycles per second (``make gates-tb``). It passed on the netlist before this release's heartbeats, shadow scrubber and further triplicated registers.
