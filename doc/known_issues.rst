@@ -17,7 +17,7 @@ Verification
 - Mutants M06 and M25 survive their tests and are listed in ``dv/known_failures.txt``. Each changes the reset value of a register that is never read before it is loaded (the stretchers and the readout synchronizer reset with it), so they look equivalent at their unit's ports, but their eqy proofs did not close because eqy splits the design at the matched registers.
 - Mutants M16 and M24 are waived in ``dv/mutants/waivers.txt``, the two waivers the table allows, as equivalent by reading of the RTL. No eqy proof of either has run.
 - The mutant runner counts any test run that exits non-zero as a kill, so a make error that prints no build failure line would count as one. Verilator and C++ build failures and missing make files count as no build.
-- A full ``.ci/run`` took 26 minutes on 8 cores and has not been timed on 2 cores. On 2 cores the Icarus compile and smoke case alone take over 13 minutes and the tests about three quarters of their 8-core processor time per core, so about an hour is expected.
+- A full ``.ci/run`` took 24 minutes on 8 cores and has not been timed on 2 cores. On 2 cores the Icarus compile and smoke case alone take over 13 minutes and the tests about three quarters of their 8-core processor time per core, so about an hour is expected.
 - The heartbeats from each unit's own control, the counters unit as a watched unit and the shadow scrubber change the architecture, and no design review by reviewers outside the design has been held for them.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
 - Three lines and 13 branches of the shipped RTL are not reached by any test (lines in the fault manager, the health monitor and the weight port), because no case drives those corner conditions. ``make coverage`` lists them in ``build/coverage/missed.txt``.
