@@ -227,7 +227,9 @@ the next window can open at t0 + W + 1 at the earliest. Edges inside a window,
 in its re-arm cycle or while inhibited open nothing and are not remembered.
 
 The periodic pulse is set at cycles f + k * P for k >= 1, where P is CAL_PERIOD
-(0 disables it) and f is the flush cycle of the last commit (0 after reset). With
+(0 disables it) and f is the flush cycle of the last host commit or safe load
+(0 after reset). A mask-only sequence leaves the pulse's phase alone, so mask
+updates never delay a periodic trigger. With
 CAL_PERIOD = 1 the pulse is a constant level, whose only rise falls in the
 settle time, so it opens no window.
 The pattern match is set while every tower in PATTERN_MASK has a track
@@ -532,7 +534,7 @@ engine runs one sequence at a time:
 2. Inhibit. No window opens from here to the end of the settle time.
 3. Drain. The engine waits until no window is open and every event already opened has been decided.
 4. Copy. The shadow set is copied into the active set, or the built-in set in safe mode. A pending auto-mask update is applied.
-5. Flush. For one cycle f the delay lines, stretchers, window edge detectors, spike queue, membranes and refractory counts are cleared, and the periodic pulse restarts.
+5. Flush. For one cycle f the delay lines, stretchers, window edge detectors, spike queue, membranes and refractory counts are cleared. The periodic pulse restarts at the flush of a host or safe sequence only.
 6. Settle. Windows stay inhibited to cycle f + 128 inclusive. A window can open at f + 129.
 
 COMMIT_TIME holds ELAPSED[31:0] of cycle f. Events that opened before the

@@ -34,6 +34,7 @@ module tk_cfg #(
 
     output commit_inhibit_o,
     output flush_o,
+    output restart_o,
     output mask_apply_o,
     output nn_hold_o,
     output safe_mode_o,
@@ -520,6 +521,7 @@ module tk_cfg #(
       .rb_word_i         (rb_word),
       .commit_inhibit_o  (commit_inhibit_o),
       .flush_o           (flush_o),
+      .restart_o         (restart_o),
       .mask_apply_o      (mask_apply_o),
       .init_busy_o       (init_busy),
       .shadow_hold_o     (shadow_hold),

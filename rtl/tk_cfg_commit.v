@@ -38,6 +38,7 @@ module tk_cfg_commit #(
 
     output commit_inhibit_o,
     output flush_o,
+    output restart_o,
     output mask_apply_o,
     output init_busy_o,
     output shadow_hold_o,
@@ -466,6 +467,7 @@ module tk_cfg_commit #(
   // Outputs
   assign commit_inhibit_o = ~(st_init | st_idle | st_check);
   assign flush_o = st_flush;
+  assign restart_o = st_flush & (seq_host_q | seq_safe_q);
   assign mask_apply_o = st_copy & seq_mask_q & (step_q == 0);
   assign init_busy_o = st_init;
   assign shadow_hold_o = host_pending_q | (seq_host_q & (st_check | (state_q == ST_INHIBIT) |

@@ -31,6 +31,7 @@ module tk_coinc #(
     input                      commit_inhibit_i,
     input                      unit_inhibit_i,
     input                      flush_i,
+    input                      restart_i,
 
     input [ N_TILES*`TK_DELAY_W-1:0] cfg_tile_delay_i,
     input [N_TOWERS*`TK_DELAY_W-1:0] cfg_tower_delay_i,
@@ -234,6 +235,7 @@ module tk_coinc #(
       .clk               (clk),
       .rst_n             (rst_n),
       .flush_i           (flush_i),
+      .restart_i         (restart_i),
       .tile_i            (tile_stretched),
       .unavail_i         (unavail_stretched),
       .tkr_x_i           (x_stretched),

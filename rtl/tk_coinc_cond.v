@@ -9,6 +9,7 @@ module tk_coinc_cond #(
     input                                clk,
     input                                rst_n,
     input                                flush_i,
+    input                                restart_i,
     input      [            N_TILES-1:0] tile_i,
     input      [            N_TILES-1:0] unavail_i,
     input      [N_TOWERS*`TK_LAYERS-1:0] tkr_x_i,
@@ -62,11 +63,11 @@ module tk_coinc_cond #(
   // Match the tower pattern
   wire pattern_next = (|cfg_pattern_mask_i) & (&(track_next | ~cfg_pattern_mask_i));
 
-  // Count down to the next pulse, restarting at the flush and after reset
+  // Count down to the next pulse, restarting at a host or safe flush and after reset
   reg restart_reg;
   reg [`TK_CAL_PERIOD_W-1:0] remain_reg;
   reg periodic_reg;
-  wire restart = flush_i | restart_reg;
+  wire restart = restart_i | restart_reg;
   wire reload = restart | periodic_reg;
   wire remain_one = (remain_reg == {{(`TK_CAL_PERIOD_W - 1) {1'b0}}, 1'b1});
 

@@ -110,6 +110,7 @@ module tk_top #(
   // Commit engine controls
   wire commit_inhibit;
   wire front_flush;
+  wire front_restart;
   wire nn_hold;
   wire safe_mode;
   wire irq_enable;
@@ -375,6 +376,7 @@ module tk_top #(
       .commit_inhibit_i  (commit_inhibit),
       .unit_inhibit_i    (front_inhibit),
       .flush_i           (front_flush),
+      .restart_i         (front_restart),
       .cfg_tile_delay_i  (cfg_tile_delay),
       .cfg_tower_delay_i (cfg_tower_delay),
       .cfg_veto_map_i    (cfg_veto_map),
@@ -663,6 +665,7 @@ module tk_top #(
       .safe_request_i        (safe_request),
       .commit_inhibit_o      (commit_inhibit),
       .flush_o               (front_flush),
+      .restart_o             (front_restart),
       .mask_apply_o          (mask_apply),
       .nn_hold_o             (nn_hold),
       .safe_mode_o           (safe_mode),

@@ -76,6 +76,7 @@ module tb_coinc;
       .commit_inhibit_i  (commit_inhibit),
       .unit_inhibit_i    (unit_inhibit),
       .flush_i           (flush),
+      .restart_i         (flush),
       .cfg_tile_delay_i  (cfg_tile_delay),
       .cfg_tower_delay_i (cfg_tower_delay),
       .cfg_veto_map_i    (cfg_veto_map),
