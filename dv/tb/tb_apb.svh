@@ -17,6 +17,8 @@ reg [31:0] apb_q_mask[0:APB_Q-1];
 reg [2:0] apb_q_mode[0:APB_Q-1];
 reg apb_q_write[0:APB_Q-1];
 integer apb_q_start[0:APB_Q-1];
+integer apb_q_ready[0:APB_Q-1];
+integer apb_next_ready;
 reg [31:0] apb_r_data[0:APB_Q-1];
 reg apb_r_err[0:APB_Q-1];
 integer apb_r_setup[0:APB_Q-1];
@@ -56,6 +58,8 @@ function integer apb_push(input write, input [15:0] addr, input [31:0] data, inp
     apb_q_mask[slot] = mask;
     apb_q_mode[slot] = mode;
     apb_q_start[slot] = start;
+    apb_q_ready[slot] = apb_next_ready;
+    apb_next_ready = -1;
     apb_push = apb_tail;
     apb_tail = apb_tail + 1;
   end
@@ -63,6 +67,7 @@ endfunction
 
 task apb_reset_queue;
   begin
+    apb_next_ready = -1;
     apb_head = apb_tail;
     apb_state = APB_IDLE;
     apb_pri_valid = 1'b0;
@@ -77,6 +82,10 @@ task apb_check(input integer ticket);
   integer slot;
   begin
     slot = ticket % APB_Q;
+    if (apb_q_ready[slot] >= 0 && apb_r_done[slot] != apb_q_ready[slot]) begin
+      tb_fail($sformatf("access %h set up in cycle %0d: PREADY high in cycle %0d, expected %0d",
+                        apb_q_addr[slot], apb_r_setup[slot], apb_r_done[slot], apb_q_ready[slot]));
+    end
     case (apb_q_mode[slot])
       APB_W_OK:
       if (apb_r_err[slot]) begin

@@ -121,7 +121,7 @@ module tb;
   integer commit_read_ticket[0:15];
   integer commit_read_head;
   integer commit_read_tail;
-  localparam SNAP_MAX = 256;
+  localparam SNAP_MAX = 2048;
   integer snap_ticket[0:SNAP_MAX-1];
   reg [31:0] snap_elapsed_timed[0:SNAP_MAX-1];
   reg [31:0] snap_dead_timed[0:SNAP_MAX-1];
@@ -307,10 +307,13 @@ module tb;
           tready_state = b;
         end else tb_fail($sformatf("stimulus line %0d: bad tready command", stim_line_number));
       end else if (kind == "wr") begin
-        items = $sscanf(timed_line, "%s %d %s %h %h", word, c, kind, h[0], h[1]);
+        // An optional last field gives the cycle in which PREADY must be high
+        items = $sscanf(timed_line, "%s %d %s %h %h %d", word, c, kind, h[0], h[1], a);
+        apb_next_ready = items == 6 ? a : -1;
         ticket = apb_push(1'b1, h[0][15:0], h[1], 32'h0, APB_W_OK, now);
       end else if (kind == "rd") begin
-        items = $sscanf(timed_line, "%s %d %s %h %h %h", word, c, kind, h[0], h[1], h[2]);
+        items = $sscanf(timed_line, "%s %d %s %h %h %h %d", word, c, kind, h[0], h[1], h[2], a);
+        apb_next_ready = items == 7 ? a : -1;
         ticket = apb_push(1'b0, h[0][15:0], h[1], h[2], APB_R_CHECK, now);
       end else if (kind == "force_cfg") begin
         items = $sscanf(timed_line, "%s %d %s %d %h", word, c, kind, a, h[0]);
@@ -934,6 +937,7 @@ module tb;
     pass_number = 0;
     apb_tail = 0;
     apb_head = 0;
+    apb_next_ready = -1;
     apb_state = APB_IDLE;
     apb_hold_until = 0;
     apb_pri_valid = 1'b0;
