@@ -118,7 +118,7 @@ test-tb_smoke_icarus: $(TB_IVL_DIR)/tb.vvp $(TB_IVL_DIR)/tb_vpi.vpi $(BUILD)/mod
 
 TB_WD_UNITS := cond link health coinc spike l1 l2 trigger cfg evt_out count
 TB_WD_CASES := $(addprefix local_reset_,$(TB_WD_UNITS)) $(addprefix stuck_,$(TB_WD_UNITS)) \
-	safe_mode evt_out_cut long_waits fault_log_full
+	safe_mode evt_out_cut long_waits fault_log_full wd_period
 
 # The stuck-state hooks of the units are compiled in where their files exist. A case
 # that needs a missing hook fails when it calls it.
@@ -137,7 +137,7 @@ $(addprefix test-tb_,$(TB_WD_CASES)): test-tb_%: $(BUILD)/model/%.stim
 
 # Commit and mask update timing, calibration triggers and physics corner cases
 TB_COMMIT_CASES := storm_high busy_upsets commit_drain mask_mid_physics commit_with_mask commit_before_mask \
-	safe_load calibration periodic_setup message_timing
+	safe_load calibration periodic_setup periodic_chatter message_timing flush_phases refused_commit
 
 TESTS += $(addprefix tb_,$(TB_COMMIT_CASES))
 PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_COMMIT_CASES)))

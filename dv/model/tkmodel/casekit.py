@@ -145,3 +145,69 @@ def mix(gen, start, count, spacing, charged_every=3, jitter=0, avoid=()):
             gen.gamma(tower, cycle)
         cycle += spacing + (int(rng.integers(0, jitter)) if jitter else 0)
     return cycle
+
+
+# Bus time of a timed access, for placing snapshots between them
+SNAP_GAP = 12
+SNAP_LIMIT = 2048
+ACCESS_SPAN = 48
+HM_READ_SPAN = 300
+WEIGHT_SPAN = 64
+
+
+def _bus_spans(stim, model):
+    """Cycles in which a timed access of the case may hold the bus."""
+    hosts = [c for c in model.commits + model.refusals if c.host or c.refused]
+    spans = []
+    for cycle, _, text in stim.timed:
+        words = text.split()
+        if words[0] not in ("wr", "rd", "snap", "commit_time"):
+            continue
+        stop = cycle + ACCESS_SPAN
+        if words[0] in ("wr", "rd"):
+            addr = int(words[1], 16)
+            if C.HM_STATUS <= addr < C.HM_STATUS + 4 * C.N_RO:
+                stop = cycle + HM_READ_SPAN
+            elif addr == C.NN_WCMD:
+                stop = cycle + WEIGHT_SPAN
+            elif addr >= C.CFG_BASE:
+                for commit in hosts:
+                    if commit.request - 2 <= cycle <= commit.hold_end:
+                        stop = max(stop, commit.hold_end + ACCESS_SPAN)
+        spans.append((cycle - 2 * SNAP_GAP, stop))
+    for cycle in getattr(stim, "snaps", []):
+        spans.append((cycle - 2 * SNAP_GAP, cycle + ACCESS_SPAN))
+    for reset in model.watchdog.resets:
+        spans.append((reset.start - 64, reset.start + reset.late + 144 + 64))
+    return spans
+
+
+def snap_dead_runs(stim, model):
+    """Snapshots that capture in the first cycle of every dead run and in the first live cycle after it."""
+    if getattr(stim, "exp_override", None) is not None:
+        return 0
+    if not stim.exact or stim.relative_setup or any(c.relative for c in model.commits):
+        return 0
+    spans = _bus_spans(stim, model)
+    wanted = []
+    for start, stop in model.dead_runs:
+        wanted += [start, stop]
+    placed = []
+    for capture in sorted(set(wanted)):
+        cycle = capture - 1
+        if cycle < stim.origin + ACCESS_SPAN or cycle + ACCESS_SPAN > stim.end_cycle:
+            continue
+        if placed and cycle - placed[-1] < SNAP_GAP:
+            continue
+        if any(a <= cycle < b for a, b in spans):
+            continue
+        placed.append(cycle)
+
+    # Keep within the testbench's table of timed snapshots, dropping evenly
+    room = SNAP_LIMIT - sum(1 for _, _, text in stim.timed if text == "snap")
+    if len(placed) > room:
+        step = len(placed) / room
+        placed = [placed[int(k * step)] for k in range(room)]
+    for cycle in placed:
+        stim.snap(cycle)
+    return len(placed)

@@ -8,6 +8,9 @@ from .intervals import merge
 SYNC_DELAY = 2
 SWEEP = 256
 
+# Cycles of a local reset
+RESET_LENGTH = 16
+
 
 def level_runs(changes, end):
     """High runs [start, end) of the synchronized level s(n)."""
@@ -96,8 +99,9 @@ class MaskTimeline:
 class HealthMonitor:
     """Rate, hot, dead and stuck classification per readout at its visits."""
 
-    def __init__(self, cfg, runs, pulses, end, time_tag, epochs=None):
+    def __init__(self, cfg, runs, pulses, end, time_tag, epochs=None, resets=()):
         self.cfg = cfg
+        self.resets = sorted(resets)
         self.epochs = epochs or [(0, cfg)]
         self.end = end
         self.time_tag = time_tag
@@ -122,38 +126,68 @@ class HealthMonitor:
         starts = [c for c, _ in self.epochs]
         return self.epochs[bisect_right(starts, cycle) - 1][1]
 
+    def _lost(self, visit):
+        """A visit has no effect when a reset cycle lies in v - 1 to v + 2."""
+        return any(start <= visit + 2 and visit - 1 <= start + RESET_LENGTH - 1 for start in self.resets)
+
     def _run(self, runs, pulses):
         sweeps = self.end // SWEEP + 1
         counter = 0
+        fresh = [None] * N_RO
+        incomplete = [0] * N_RO
+        resets = list(self.resets)
         for sweep in range(sweeps):
-            # Refuse a window end that depends on when a new HM_WINDOW arrives in the sweep
-            first, final = sweep * SWEEP, sweep * SWEEP + SWEEP + 1
-            last = counter >= self.cfg_at(first).hm_window - 1
-            if last != (counter >= self.cfg_at(final).hm_window - 1):
-                raise ValueError("health window end in sweep %d depends on a new HM_WINDOW, move the commit" % sweep)
+            # A local reset clears the sweep counter, and the sweep of its first cycle out is sweep 0
+            while resets and resets[0] + RESET_LENGTH < (sweep + 1) * SWEEP:
+                out = resets.pop(0) + RESET_LENGTH
+                if out // SWEEP == sweep:
+                    ending = counter >= self.cfg_at(max(0, sweep * SWEEP - 1)).hm_window - 1
+                    if ending and out - RESET_LENGTH - 2 > sweep * SWEEP:
+                        raise ValueError("monitor reset at %d in a sweep that ends a window" % (out - RESET_LENGTH))
+                    counter = 0
+                    fresh = [out] * N_RO
+                elif out // SWEEP < sweep:
+                    raise ValueError("monitor reset at %d missed by the sweep walk" % (out - RESET_LENGTH))
+
+            # Each sweep compares with the HM_WINDOW of the cycle before it
+            last = counter >= self.cfg_at(max(0, sweep * SWEEP - 1)).hm_window - 1
             for r in range(N_RO):
                 visit = sweep * SWEEP + r
                 if visit >= self.end:
                     break
+                if self._lost(visit):
+                    continue
                 cfg = self.cfg_at(visit)
                 limits = self.cfg_at(visit + 2)
                 p = pulses[r]
-                new = bisect_left(p, visit) - bisect_left(p, visit - SWEEP)
-                cnt = self.count[r] + new
+                first = fresh[r] is not None and visit > fresh[r]
+                since = fresh[r] if first else visit - SWEEP
+                new = bisect_left(p, visit) - bisect_left(p, since)
+                if first:
+                    cnt = new
+                    incomplete[r] = 1
+                else:
+                    cnt = self.count[r] + new
                 before = (self.hot[r], self.dead[r], self.stuck[r])
                 if cnt >= limits.hot_on:
                     self.hot[r] = 1
                 if last:
-                    if cnt < limits.hot_off:
-                        self.hot[r] = 0
-                    if cnt < limits.dead_on:
-                        self.dead[r] = 1
-                    elif cnt >= limits.dead_off:
-                        self.dead[r] = 0
+                    if not incomplete[r]:
+                        if cnt < limits.hot_off:
+                            self.hot[r] = 0
+                        if cnt < limits.dead_on:
+                            self.dead[r] = 1
+                        elif cnt >= limits.dead_off:
+                            self.dead[r] = 0
                     self.last_count[r] = cnt
                     cnt = 0
+                    incomplete[r] = 0
                 self.count[r] = cnt
-                if visit >= SWEEP and self._all_high(runs[r], visit - SWEEP, visit):
+                if first:
+                    if not self._all_high(runs[r], since, visit):
+                        self.high_time[r] = 0
+                    fresh[r] = None
+                elif visit >= SWEEP and self._all_high(runs[r], visit - SWEEP, visit):
                     self.high_time[r] = min(self.high_time[r] + SWEEP, 1 << 24)
                 else:
                     self.high_time[r] = 0

@@ -5,6 +5,7 @@ import importlib.util
 import os
 import sys
 
+from . import casekit
 from . import config as C
 from .model import Model
 from .stim import Stim
@@ -121,6 +122,9 @@ def build(name, entry):
     post = getattr(stim, "post", None)
     if post is not None:
         post(model)
+
+    # Place every dead run to the cycle with snapshots at its edges
+    casekit.snap_dead_runs(stim, model)
     return stim, model
 
 

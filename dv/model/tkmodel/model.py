@@ -18,6 +18,11 @@ from .intervals import Lookup, clip, intersect, merge, shift, stretch, union
 from .links import LinkReceiver
 from .neural import TICK, NeuronLayers, encode_spikes, nn_window
 from .timetag import TimeTag
+from .watchdog import CFG as CFG_UNIT
+from .watchdog import COND as COND_UNIT
+from .watchdog import LINK as LINK_UNIT
+from .watchdog import RESET_CYCLES as RESET_SPAN
+from .watchdog import SPAN as LOCAL_SPAN
 from .watchdog import Watchdog
 
 SETTLE = 128
@@ -30,6 +35,9 @@ INHIBIT = 2
 HOST_COPY = 454
 SAFE_COPY = 454
 MASK_COPY = 1
+
+# The CRC sweep reads one active word a cycle
+CRC_PASS = 448
 
 # A register write with one wait state acts in the cycle after its setup phase
 APB_ACCESS = 1
@@ -78,13 +86,28 @@ class Commit:
         self.mask = mask or kind == "mask"
         self.staged = None
         self.relative = False
+        self.refused = False
+        self.check_end = None
         if self.host:
             self.inhibit = start + HOST_CHECK + 1
         else:
             self.inhibit = start + 1
         self.set_drain(None)
 
+    def refuse(self):
+        """A refused host check: the sequence ends at s + 454, or goes on as a mask-only sequence."""
+        self.refused = True
+        self.host = False
+        self.check_end = self.start + HOST_CHECK + 1
+        if self.mask:
+            self.kind = "mask"
+            self.set_drain(None)
+        else:
+            self.inhibit = None
+
     def set_drain(self, last_decision):
+        if self.inhibit is None:
+            return
         earliest = self.inhibit + INHIBIT
         self.drain = earliest if last_decision is None else max(earliest, last_decision + 1)
         if self.host:
@@ -101,6 +124,16 @@ class Commit:
     @property
     def settle_end(self):
         return self.flush + SETTLE
+
+    @property
+    def last(self):
+        """Last cycle of the sequence."""
+        return self.check_end if self.inhibit is None else self.settle_end
+
+    @property
+    def hold_end(self):
+        """Last cycle in which a shadow access is held."""
+        return self.check_end if self.refused else self.flush - 1
 
 
 def builtin_set(active):
@@ -147,16 +180,24 @@ class Model:
             cfg0.time_nominal, cfg0.time_tolerance, stim.pps, [(c, v) for c, v in stim.mtime], self.horizon
         )
         self._conditioner_inputs()
+        self._conditioner_resets()
         health_epochs = [(0, cfg0)]
-        self.health = HealthMonitor(cfg0, self.runs, self.pulses, self.end + 1024, self.time, health_epochs)
+        self.health = HealthMonitor(
+            cfg0, self.runs, self.pulses, self.end + 1024, self.time, health_epochs, self.watchdog.health_resets
+        )
         self._links()
 
         # Drains depend on the events in flight, which depend on the sequences, and the
         # health monitor's thresholds depend on the sets the sequences load
         self.drains = {}
         settled = False
+        self._crc_faults([])
         for _ in range(8):
             self._commits()
+            requests = list(self.crc_requests)
+            self._crc_faults([(c.copy, c.drain + HOST_COPY) for c in self.commits if c.host or c.safe])
+            if self.crc_requests != requests:
+                continue
             self._conditioner()
             self._windows()
             epochs = _health_epochs(self._epochs())
@@ -166,7 +207,9 @@ class Model:
                 break
             if not same_health:
                 health_epochs = epochs
-                self.health = HealthMonitor(cfg0, self.runs, self.pulses, self.end + 1024, self.time, epochs)
+                self.health = HealthMonitor(
+                    cfg0, self.runs, self.pulses, self.end + 1024, self.time, epochs, self.watchdog.health_resets
+                )
         if not settled:
             raise ModelError("commit sequences do not settle, change the case")
         self.warnings += self.window_warnings
@@ -191,6 +234,37 @@ class Model:
             self.runs.append(runs)
             self.pulses.append(glitch_pulses(runs, cfg.width[r], cfg.holdoff[r]))
 
+    def _conditioner_resets(self):
+        """Refuse readout activity at a conditioner reset, which clears the filters and the merge."""
+        for reset in self.watchdog.resets:
+            if reset.unit != COND_UNIT:
+                continue
+            if reset.late:
+                raise ModelError("conditioner reset at %d is not placed to the cycle" % reset.start)
+            low, high = reset.start - 24, reset.start + RESET_SPAN + 24
+            for r in range(C.N_RO):
+                if any(a < high and low < b for a, b in self.runs[r]):
+                    raise ModelError("readout %d is high near the conditioner reset at %d" % (r, reset.start))
+
+    def _crc_faults(self, copies):
+        """CFG_CRC faults and safe requests of forced active words, from the CRC sweep."""
+        self.crc_faults = []
+        self.crc_requests = []
+        if self.stim.forces and any(r.unit == CFG_UNIT for r in self.watchdog.resets):
+            raise ModelError("a forced active word with a local reset of CFG")
+        for cycle, word in self.stim.forces:
+            if cycle < self.stim.origin + 1024:
+                raise ModelError("forced word at %d too close to the setup commit" % cycle)
+            first = cycle - word
+            first += (CRC_PASS - first % CRC_PASS) % CRC_PASS
+            passes = [first, first + CRC_PASS]
+            for p in passes:
+                if any(p <= b and a <= p + CRC_PASS - 1 for a, b in copies):
+                    raise ModelError("the CRC passes after the forced word at %d meet a copy" % cycle)
+            raised = first + 2 * CRC_PASS + 1
+            self.crc_faults.append(raised)
+            self.crc_requests.append(raised + 1)
+
     # Commit engine: host, safe and mask requests in the order it serves them
     def _commits(self):
         stim = self.stim
@@ -198,7 +272,8 @@ class Model:
         # A safe request from a configuration fault is placed by a COMMIT_TIME read, one
         # from the watchdog's reset limit falls on the first cycle of that reset
         safes = sorted([(cycle, True) for cycle in stim.safe_requests] +
-                       [(cycle, False) for cycle, _ in self.watchdog.safe_loads])
+                       [(cycle, False) for cycle, _ in self.watchdog.safe_loads] +
+                       [(cycle, False) for cycle in self.crc_requests])
         changes = sorted((visit + 3, r, bit) for visit, r, bit in self.health.staged_changes)
         staged = [0] * C.N_RO
         applied = 0
@@ -222,6 +297,7 @@ class Model:
         active = [0] * C.N_RO
         current = stim.active
         commits = []
+        refusals = []
         free = 0
         host_next = 0
         safe_next = 0
@@ -247,10 +323,17 @@ class Model:
             elif host_next < len(hosts) and hosts[host_next][0] < start:
                 request, cfg = hosts[host_next]
                 commit = Commit("host", request, start, cfg, mask=join)
-                current = cfg
+                if cfg is None:
+                    commit.refuse()
+                else:
+                    current = cfg
                 host_next += 1
             else:
                 commit = Commit("mask", pending_mask, start)
+            if commit.inhibit is None:
+                refusals.append(commit)
+                free = commit.check_end + 1
+                continue
             commit.hint = self.drains.get(len(commits))
             commit.set_drain(commit.hint)
             commits.append(commit)
@@ -266,6 +349,7 @@ class Model:
 
         self.masks = masks
         self.commits = commits
+        self.refusals = refusals
         self.mask_commits = [c for c in commits if c.mask]
         self.inhibits = Lookup(
             merge([(c.inhibit, c.settle_end + 1) for c in self.commits] + self.watchdog.inhibit_spans)
@@ -283,8 +367,19 @@ class Model:
         return epochs
 
     def commit_busy(self, cycle):
-        """STATUS.COMMIT_BUSY during a cycle: from the cycle after a request to the end of its settle time."""
-        return any(c.request < cycle <= c.settle_end for c in self.commits)
+        """STATUS.COMMIT_BUSY during a cycle: from the cycle after a request to the last cycle of its sequence."""
+        sequences = self.commits + self.refusals
+        return any(c.request < cycle <= c.last for c in sequences)
+
+    def shadow_ready(self, setup, write):
+        """Cycle with PREADY high of a shadow access whose setup phase is in a cycle with the bus idle."""
+        enable = setup + 1
+        for commit in sorted(self.commits + self.refusals, key=lambda c: c.request):
+            if commit.cfg is None and not commit.refused:
+                continue
+            if commit.request - 1 <= setup and enable <= commit.hold_end:
+                enable = commit.hold_end + 1
+        return enable + (1 if write else 4)
 
     def cfg_at(self, cycle):
         current = self.cfg0
@@ -296,6 +391,33 @@ class Model:
     # Link receivers and tower state
     def _links(self):
         self.receivers = [LinkReceiver(self.stim.links[t], self.horizon) for t in range(C.N_TOWERS)]
+        for reset in self.watchdog.resets:
+            if reset.unit == LINK_UNIT:
+                self._link_reset(reset)
+
+    def _link_reset(self, reset):
+        """Towers unknown from the reset to the update of their first frame slot after the settle."""
+        if reset.late:
+            raise ModelError("link group reset at %d is not placed to the cycle" % reset.start)
+        start = reset.start
+        settled = start + LOCAL_SPAN
+        for t, rx in enumerate(self.receivers):
+            driver = self.stim.links[t]
+            quiet = (start - 64, settled + 64)
+            if any(quiet[0] <= f < quiet[1] and v[5] for f, v in driver.frames.items()):
+                raise ModelError("frame error on link %d near the link group reset at %d" % (t, start))
+            if any(a < quiet[1] and quiet[0] < b for a, b in driver.off):
+                raise ModelError("link %d off near the link group reset at %d" % (t, start))
+            if rx.crc_errors or rx.sync_errors or rx.seq_errors or rx.lock_losses:
+                raise ModelError("link %d counts errors, which the link group reset would clear" % t)
+            frame = settled + (driver.first - settled) % 8
+            known = frame + LinkReceiver.DELAY
+            state = rx.state_at(known)
+            if state is None or any(rx.state_at(c) is None for c in (start - 1, settled)):
+                raise ModelError("link %d is not in lock around the link group reset at %d" % (t, start))
+            before = [(c, v) for c, v in rx.segments if c < start]
+            after = [(c, v) for c, v in rx.segments if c > known]
+            rx.segments = before + [(start, None), (known, state)] + after
 
     # Merge and tile hits
     def _conditioner(self):
@@ -409,6 +531,13 @@ class Model:
             n += cfg.cal_period
         return out
 
+    def _phase_flush(self, epoch):
+        """Flush that set the periodic phase of an epoch, the last host or safe one before it."""
+        for commit in reversed(self.commits[:epoch]):
+            if commit.host or commit.safe:
+                return commit.flush
+        return self.stim.setup_flush
+
     # Trigger window over every epoch
     def _windows(self):
         epochs = self._epochs()
@@ -418,7 +547,7 @@ class Model:
         next_allowed = 0
         for e, (start, cfg) in enumerate(epochs):
             stop = epochs[e + 1][0] if e + 1 < len(epochs) else self.horizon
-            flush = self.stim.setup_flush if e == 0 else self.commits[e - 1].flush
+            flush = self._phase_flush(e)
             sig = self._signals(cfg, start, stop)
             periodic = self._periodic(cfg, flush, start, stop)
             sig["periodic"] = periodic
@@ -529,12 +658,17 @@ class Model:
                 rises[base + 1] += [a for a, _ in high]
         rises = [sorted(set(x)) for x in rises]
         flushes = [c.flush for c in self.commits]
-        self.spikes, self.overflow_ticks, self.dropped = encode_spikes(rises, held, flushes, self.horizon)
+        self.spikes, self.overflow_ticks, self.dropped = encode_spikes(
+            rises, held, flushes, self.horizon, self.watchdog.spike_spans
+        )
         layers = NeuronLayers(stim.weights, self.cfg0)
         self.nn_out = {}
         self.nn_flags = {}
         self.l1_out = {}
-        flush_ticks = {f // TICK for f in flushes}
+        # Ticks held by a flush: layer-2 updates not before f whose input ended before f
+        flush_held = set()
+        for f in flushes:
+            flush_held.update(k for k in range((f - 57) // TICK, f // TICK + 1) if 16 * k + 16 <= f <= 16 * k + 57)
         last_tick = self.horizon // TICK
         for k in range(last_tick + 1):
             tick_end = k * TICK + TICK - 1
@@ -543,11 +677,15 @@ class Model:
                 self.nn_flags[k] = 1 << 3
                 continue
             flags = 1 if k in self.overflow_ticks else 0
+
+            # A tick held by a flush keeps its other flags
+            if k in flush_held:
+                layers.clear()
+                self.nn_flags[k] = flags | 1 << 3
+                continue
             if flags:
                 self.nn_flags[k] = flags
             inputs = self.spikes.get(k)
-            if k in flush_ticks:
-                layers.clear()
             if not inputs and layers.idle():
                 continue
             layers.set_config(self.cfg_at(tick_end))
@@ -726,7 +864,12 @@ class Model:
             elif commit.safe:
                 final = commit.builtin
                 safe = True
-        status = cfg.mode << 4 | int(flywheel) << 6 | int(held) << 7 | int(self.stim.refused) << 1 | int(safe) << 2
+        refused = self.stim.refused
+        hosts = sorted([c for c in self.commits if c.host] + self.refusals + [c for c in self.commits if c.refused],
+                       key=lambda c: c.start)
+        if hosts:
+            refused = hosts[-1].refused
+        status = cfg.mode << 4 | int(flywheel) << 6 | int(held) << 7 | int(refused) << 1 | int(safe) << 2
         regs.append((C.STATUS, status, 0xF6))
         regs.append((C.CFG_CRC, final.crc(), 0xFFFFFFFF))
         host = self.stim.setup_commits + sum(1 for c in self.commits if c.host)

@@ -50,17 +50,31 @@ class WeightMemory:
         return sources, w1, w2
 
 
-def encode_spikes(rises, held, flushes, end):
+def encode_spikes(rises, held, flushes, end, resets=()):
     """Pending-count encoder over every input.
 
     rises[i] is the sorted list of rising-edge cycles of spike input i, held(n)
-    says whether the neural path is held in cycle n. Returns the spikes per
-    tick, the ticks with an overflow and the total of dropped hits.
+    says whether the neural path is held in cycle n, and resets are the
+    [start, stop) spans of encoder resets with their settle time. Returns the
+    spikes per tick, the ticks with an overflow and the total of dropped hits.
     """
     spikes = {}
     overflow = set()
     dropped = 0
     flush_list = sorted(flushes)
+    flush_set = set(flushes)
+    reset_list = sorted(resets)
+
+    # Pending counts clear in every reset cycle, and a tick that meets one sends nothing
+    def reset_between(low, high):
+        return any(a <= high and low <= b - 1 for a, b in reset_list)
+
+    def in_reset(n):
+        return any(a <= n < b for a, b in reset_list)
+
+    def tick_held(k):
+        return reset_between(k * TICK, k * TICK + TICK - 1)
+
     for index, cycles in enumerate(rises):
         pc = 0
         last = -1
@@ -70,20 +84,26 @@ def encode_spikes(rises, held, flushes, end):
             tick_end = (last + 1) // TICK * TICK + TICK - 1
             while pc > 0 and tick_end < stop:
                 cleared = held(tick_end) or any(last < f <= tick_end for f in flush_list)
-                if cleared:
+                if cleared or reset_between(last + 1, tick_end):
                     pc = 0
                     break
+                if tick_held(tick_end // TICK):
+                    raise ValueError("pending spikes of input %d in the tick after an encoder reset" % index)
                 spikes.setdefault(tick_end // TICK, set()).add(index)
                 pc -= 1
                 tick_end += TICK
             if pc and any(last < f < stop for f in flush_list):
                 pc = 0
+            if pc and n is not None and reset_between(last + 1, n):
+                pc = 0
             if n is None:
                 break
             last = n
-            if held(n):
+            if held(n) or in_reset(n) or n in flush_set:
                 pc = 0
                 continue
+            if reset_between(n // TICK * TICK, n):
+                raise ValueError("hit of input %d at %d in a tick that an encoder reset holds" % (index, n))
             a = pc + 1
             if n % TICK == TICK - 1:
                 spikes.setdefault(n // TICK, set()).add(index)

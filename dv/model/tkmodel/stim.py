@@ -41,6 +41,7 @@ class Stim:
         self.nn_hold_changes = []
         self.timed_commits = []
         self.safe_requests = []
+        self.forces = []
         self.commit_reads = 0
         self.relative_setup = False
         self.notes = []
@@ -182,21 +183,26 @@ class Stim:
 
     def timed_wr(self, cycle, addr, data):
         self._at(cycle, "wr %04X %X" % (addr, data & 0xFFFFFFFF))
+        self.timed_wr_model(cycle, addr, data)
+
+    def timed_wr_model(self, cycle, addr, data):
         if addr == C.CTRL:
             if data >> 1 & 1 != self.nn_hold_at_end():
                 self.nn_hold_changes.append((cycle, data >> 1 & 1))
             if data & 1:
                 cfg = self.shadow.copy()
-                if cfg.check() is None:
-                    self.timed_commits.append((cycle, cfg))
+                self.timed_commits.append((cycle, cfg if cfg.check() is None else None))
         elif addr >= C.CFG_BASE:
             self.shadow.write(addr, data)
 
     def nn_hold_at_end(self):
         return self.nn_hold_changes[-1][1] if self.nn_hold_changes else self.nn_hold
 
-    def timed_rd(self, cycle, addr, expect, mask=0xFFFFFFFF):
-        self._at(cycle, "rd %04X %X %X" % (addr, expect & 0xFFFFFFFF, mask))
+    def timed_rd(self, cycle, addr, expect, mask=0xFFFFFFFF, ready=None):
+        text = "rd %04X %X %X" % (addr, expect & 0xFFFFFFFF, mask)
+        if ready is not None:
+            text += " %d" % ready
+        self._at(cycle, text)
 
     def upset(self, cycle, kind, every, seed):
         self._at(cycle, "upset %s %d %d" % (kind, every, seed))
@@ -217,6 +223,7 @@ class Stim:
         self.snaps.append(cycle)
 
     def force_cfg(self, cycle, addr, value):
+        self.forces.append((cycle, (addr - C.CFG_BASE) // 4))
         self._at(cycle, "force_cfg %d %X" % ((addr - C.CFG_BASE) // 4, value & 0xFFFFFFFF))
 
     def snap(self, cycle):

@@ -25,22 +25,33 @@ DECISION_UNITS = (TRIGGER, EVT_OUT)
 # Cycles after a front-end reset settles in which its unknown marks can still reach a window
 FRONT_TAIL = 128
 
-# A window opening this soon after a conditioner reset settles sees every veto
-# unknown, a few cycles clear of both ends of the stretched unavailable flags
-COND_EDGE = 4
-
-# A stuck hook lands within the cycle of its call, so the last beat is known to two cycles
+# A stuck hook lands within two cycles of its call. The forced beat is released
+# after that, so the release fixes the last beat
 STUCK_LATE = 2
+HOOK_LANDS = STUCK_LATE + 2
 
-# SAFE_MODE is written when the built-in set is copied, which the model knows only
-# to the commit timing constants of the block model
-SAFE_EARLY = 16
+# SAFE_MODE is raised in cycle d + 2 of a safe sequence that starts out of safe mode
+SAFE_RAISE = 2
 
 IRQ_LATE = 2
 
 
 class WatchdogError(Exception):
     pass
+
+
+def safe_entries(model):
+    """Cycles in which SAFE_MODE is raised, by the safe sequences that enter safe mode."""
+    out = []
+    safe = False
+    for commit in model.commits:
+        if commit.safe:
+            if not safe:
+                out.append(commit.drain + SAFE_RAISE)
+            safe = True
+        elif commit.host:
+            safe = False
+    return out
 
 
 def fault_rank(unit, cause):
@@ -124,6 +135,8 @@ class Watchdog:
         self.dead_spans = [r.span for r in self.resets if r.unit in DEAD_UNITS]
         self.dead_spans += [(r.held, r.start) for r in self.resets if r.held is not None]
         self.unavailable_spans = [r.span for r in self.resets if r.unit == COND]
+        self.spike_spans = [r.span for r in self.resets if r.unit == SPIKE]
+        self.health_resets = [r.start for r in self.resets if r.unit == HEALTH]
 
     @staticmethod
     def _timeout(active, unit):
@@ -142,34 +155,38 @@ class Watchdog:
             mine = [(c, 0 if level == "free" else 1, level) for c, u, level in commands if u == unit]
             mine += [(c, 2, "stuck") for c, u in stucks if u == unit]
             high_since = None
-            freed = None
+            stuck_at = None
             restart = 0
             for cycle, _, level in sorted(mine):
                 if level == "high":
                     high_since = cycle
                     continue
-                if level == "free":
+                if level == "stuck":
+                    if high_since is None or high_since >= cycle:
+                        raise WatchdogError("unit %d stuck at %d without a forced beat over the hook" % (unit, cycle))
+                    stuck_at = cycle
+                    continue
+                if level == "free" and stuck_at is None:
                     if high_since is None:
                         raise WatchdogError("unit %d heartbeat freed at %d without being forced high" % (unit, cycle))
                     high_since = None
-                    freed = cycle
                     continue
 
-                # Forced low after forced high, or stuck right after the release
+                # Forced low after forced high, or freed once the stuck state has landed
                 if level == "low" and (high_since is None or high_since >= cycle):
                     raise WatchdogError("unit %d heartbeat low at %d without a known last beat" % (unit, cycle))
-                if level == "stuck" and freed != cycle:
-                    raise WatchdogError("unit %d stuck at %d without its heartbeat released there" % (unit, cycle))
+                if level == "free" and cycle - stuck_at < HOOK_LANDS:
+                    raise WatchdogError("unit %d freed at %d before its stuck state lands" % (unit, cycle))
                 last = cycle - 1
                 if last < restart:
                     raise WatchdogError("unit %d: last beat at %d before its timer restarts" % (unit, last))
-                late = STUCK_LATE if level == "stuck" else 0
 
                 # A trigger stuck on its deadtime count stays dead until its reset
-                held = cycle if level == "stuck" and unit == TRIGGER else None
-                resets.append(Reset(unit, last + timeout + 1, late, held))
-                restart = last + timeout + 1 + late + SPAN
+                held = stuck_at if level == "free" and unit == TRIGGER else None
+                resets.append(Reset(unit, last + timeout + 1, 0, held))
+                restart = last + timeout + 1 + SPAN
                 high_since = None
+                stuck_at = None
         resets.sort(key=lambda r: r.start)
         for a in resets:
             for b in resets:
@@ -182,8 +199,14 @@ class Watchdog:
         loads = []
         if self.limit == 0 or self.window == 0:
             return loads
+        # A new WD_WINDOW above the running count lets the first period run on to its length,
+        # so the periods keep the phase of the global reset only if the setup commit loads it early
+        if self.window != C.Config().field(C.WD_CTRL, 8, 24) and self.window <= self.stim.origin:
+            raise WatchdogError("WD_WINDOW of %d loaded after its first period may have ended" % self.window)
         counts = {}
         for reset in self.resets:
+            if loads:
+                raise WatchdogError("local reset at %d after the safe load, whose set changes WD_CTRL" % reset.start)
             if reset.late:
                 low, high = (reset.start - 1) // self.window, (reset.start + reset.late - 1) // self.window
                 if low != high:
@@ -193,7 +216,7 @@ class Watchdog:
             if counts[period] >= self.limit:
                 active = self.stim.active
                 for cycle, cfg in self.stim.timed_commits:
-                    if cycle < reset.start:
+                    if cycle < reset.start and cfg is not None:
                         active = cfg
                 loads.append((reset.start, builtin_set(active)))
                 counts = {}
@@ -210,7 +233,7 @@ class Watchdog:
                     raise WatchdogError("window at %d with a track is open at a coincidence reset" % t0)
                 flags |= 1 << C.UNKNOWN_TOWER | 1 << C.UNKNOWN_VETO
                 continue
-            if reset.unit == COND and not reset.late and high <= t0 < high + COND_EDGE:
+            if reset.unit in (COND, LINK) and not reset.late:
                 continue
             if reset.unit in (COND, LINK, COINC):
                 high += FRONT_TAIL
@@ -311,9 +334,10 @@ class Watchdog:
         log = FaultLog()
         for reset in self.resets:
             log.raise_fault(reset.start, reset.unit, WATCHDOG, reset.late)
-        for commit in model.commits:
-            if getattr(commit, "safe", False):
-                log.raise_fault(commit.copy - SAFE_EARLY, SAFE_UNIT, SAFE_MODE, 2 * SAFE_EARLY)
+        for cycle in getattr(model, "crc_faults", []):
+            log.raise_fault(cycle, CFG, CFG_CRC)
+        for cycle in safe_entries(model):
+            log.raise_fault(cycle, SAFE_UNIT, SAFE_MODE)
         entries, dropped = log.entries()
         for cycle, unit, cause, late in entries:
             tag, _ = model.time.at(cycle)

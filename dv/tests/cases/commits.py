@@ -129,21 +129,32 @@ def safe_load(stim):
     force = last + 400
     stim.force_cfg(force, C.ENG + 8 * 15, 0x1)
 
-    # The CRC sweep decides when the fault comes, so the model places the sequence
-    # at a nominal cycle and the dead run follows the COMMIT_TIME read
-    stim.safe_requests.append(force + 2000)
-    read = force + 8000
-    stim.commit_time(read)
+    # Events around the CRC passes and through the safe sequence
+    casekit.mix(gen, force + 100, 6, 250, charged_every=3)
+    model = casekit.predict(stim)
+    safe = _only(model, "safe")
+    stim.note("CFG_CRC raised %d, safe request %d, drain end %d, flush %d" % (model.crc_faults[0], safe.request, safe.drain, safe.flush))
+    _gamma_at(gen, safe.inhibit - 1)
+    model = casekit.predict(stim)
+    safe = _only(model, "safe")
+    casekit.sequence_reads(stim, model, safe)
+    casekit.snap_edges(stim, safe)
+    stim.timed_rd(safe.drain - 2, C.STATUS, 0, 1 << 2)
+    stim.timed_rd(safe.drain + 1, C.STATUS, 1 << 2, 1 << 2)
 
-    # Log: CFG_CRC of unit CFG, then SAFE_MODE of unit 15
-    cycle = read + 100
+    # Log: CFG_CRC of unit CFG, then SAFE_MODE of unit 15, each with its time tag
+    entries = [(model.crc_faults[0], 0x80000308), (safe.drain + 2, 0x8000050F)]
+    cycle = safe.settle_end + 100
     stim.timed_rd(cycle, C.FAULT_STATUS, 2, 0xFFFF003F)
-    stim.timed_rd(cycle + 8, C.FAULT_STATUS + 4, 0x80000308, 0x80000F0F)
-    stim.timed_wr(cycle + 16, C.FAULT_STATUS + 16, 0)
-    stim.timed_rd(cycle + 24, C.FAULT_STATUS + 4, 0x8000050F, 0x80000F0F)
-    stim.timed_wr(cycle + 32, C.FAULT_STATUS + 16, 0)
-    stim.timed_rd(cycle + 40, C.FAULT_STATUS, 0, 0xFFFF003F)
-    stim.timed_rd(cycle + 48, C.WD_RESETS, 0, 0xFFFF)
+    for raised, head in entries:
+        tag, _ = model.time.at(raised)
+        stim.timed_rd(cycle + 8, C.FAULT_STATUS + 4, head, 0xC0000F0F)
+        stim.timed_rd(cycle + 16, C.FAULT_STATUS + 8, tag & 0xFFFFFFFF)
+        stim.timed_rd(cycle + 24, C.FAULT_STATUS + 12, tag >> 32, 0xFFFF)
+        stim.timed_wr(cycle + 32, C.FAULT_STATUS + 16, 0)
+        cycle += 32
+    stim.timed_rd(cycle + 8, C.FAULT_STATUS, 0, 0xFFFF003F)
+    stim.timed_rd(cycle + 16, C.WD_RESETS, 0, 0xFFFF)
     last = casekit.mix(gen, cycle + 200, 12, 300, charged_every=3)
     casekit.finish(stim, last)
 
@@ -197,6 +208,158 @@ def periodic_setup(stim):
 
 periodic_setup.seed = 76
 
+def periodic_chatter(stim):
+    """Calibration triggers on a period far above the spacing of the mask updates of a chattering readout."""
+    origin = casekit.setup(stim, words=HM_FAST)
+    gen = casekit.generator(stim)
+    period = 6000
+
+    # Calibration mode from a timed commit, so that the phase is known
+    write = origin + 200
+    stim.timed_wr(write - 8, C.MODE, 1)
+    stim.timed_wr(write - 4, C.CAL_PERIOD, period)
+    stim.timed_wr(write, C.CTRL, 1)
+    host = casekit.predict(stim).commits[-1]
+    stim.note("host request %d, flush %d" % (host.request, host.flush))
+
+    # Readout 77 high for 3,000 cycles and low for 24, so its stuck flag sets and clears
+    chatter = 77
+    cycle = host.settle_end + 300
+    stop = host.flush + 13 * period
+    while cycle < stop:
+        stim.ro_set(cycle, chatter, 1)
+        stim.ro_set(cycle + 3000, chatter, 0)
+        cycle += 3024
+    casekit.finish(stim, stop)
+    model = casekit.predict(stim)
+    masks = [c for c in model.commits if c.kind == "mask"]
+    spacing = max(b.request - a.request for a, b in zip(masks, masks[1:]))
+    periodic = [ev for ev in model.events if ev.summary >> C.PERIODIC & 1 and ev.klass == C.ACCEPTED]
+    stim.note("%d mask updates at most %d cycles apart, %d periodic accepts" % (len(masks), spacing, len(periodic)))
+    if len(masks) < 20 or spacing >= period or len(periodic) < 10:
+        raise SystemExit("periodic_chatter: the chatter does not outpace the period")
+    for commit in masks[3:6]:
+        casekit.snap_edges(stim, commit)
+
+
+periodic_chatter.seed = 78
+
+
+def flush_phases(stim):
+    """Host commits whose flush falls on every phase of the tick, with hits in the ticks being computed at the flush."""
+    threshold = casekit.load_weight_set(stim)
+    origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold))
+    gen = casekit.generator(stim)
+    cycle = origin + 200
+    for phase in range(16):
+        # Place the write so that the flush falls on the phase, with nothing in flight at the inhibit
+        write = cycle + 600
+        write += (phase - write - FLUSH_AFTER_WRITE) % 16
+        stim.timed_wr(write - 8, C.LATENCY, 190 if phase % 2 else 192)
+        stim.timed_wr(write - 4, C.L2_CFG0, (24 if phase % 2 else 32) & 0xFFFF)
+        stim.timed_wr(write, C.CTRL, 1)
+        commit = Planned(write + FLUSH_AFTER_WRITE)
+        stim.note("phase %d: write %d, flush %d" % (phase, write, commit.flush))
+
+        # Particles before the inhibit, and hits that reach the neurons in the ticks around the flush
+        casekit.mix(gen, cycle, 2, 250, charged_every=2)
+        for lead in (70, 45, 20):
+            gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), commit.flush - lead, energy=200.0)
+        gen.charged(int(gen.rng.integers(0, C.N_TOWERS)), commit.flush - 30)
+
+        # Events on the tick phases after the settle time
+        start = commit.settle_end + 1
+        for k in range(4):
+            t0 = start + 4 * phase + 97 * k
+            gen.gamma(casekit.tower_at(t0 - 12), t0 - 12, energy=200.0)
+        cycle = start + 500
+    casekit.finish(stim, cycle)
+    flushes = [c.flush % 16 for c in casekit.predict(stim).commits]
+    if flushes != list(range(16)):
+        raise SystemExit("flush_phases: flush phases %s" % flushes)
+
+
+# A host write in cycle w requests at w + 1, and with the engine idle and nothing in flight
+# the check, inhibit, drain and copy put the flush at w + 913
+FLUSH_AFTER_WRITE = 913
+
+
+class Planned:
+    def __init__(self, flush):
+        self.flush = flush
+        self.settle_end = flush + 128
+
+
+flush_phases.seed = 79
+
+
+def _ready_wr(stim, cycle, addr, data, ready):
+    stim._at(cycle, "wr %04X %X %d" % (addr, data, ready))
+    stim.timed_wr_model(cycle, addr, data)
+
+
+def refused_commit(stim):
+    """Refused host commits: joined by a mask request, alone with COMMIT_BUSY read at its edges, and followed at once by shadow accesses and a second commit."""
+    origin = casekit.setup(stim, words=HM_FAST)
+    gen = casekit.generator(stim)
+    gen.stuck(121, origin + 900)
+    update = casekit.mask_updates(stim)[0]
+    casekit.mix(gen, origin + 300, 8, 260, charged_every=3)
+
+    # An out-of-range latency, written with the bus idle, makes every check refuse
+    bad = update.request - 300
+    stim.timed_rd(bad - 40, C.LATENCY, 192, 0xFF, bad - 40 + 5)
+    _ready_wr(stim, bad, C.LATENCY, 50, bad + 2)
+
+    # Refused commit whose request cycle is the mask request cycle, so the mask goes on alone
+    stim.timed_wr(update.request - 1, C.CTRL, 1)
+    model = casekit.predict(stim)
+    joined = model.commits[0]
+    if not (joined.refused and joined.mask):
+        raise SystemExit("refused_commit: the mask request did not join the refused check")
+    stim.note("joined: request %d, inhibit %d, flush %d" % (joined.request, joined.inhibit, joined.flush))
+    casekit.sequence_reads(stim, model, joined)
+    casekit.snap_edges(stim, joined)
+
+    # Refused commits alone, with COMMIT_BUSY read in the last cycle of one and the first idle cycle of the next
+    write = joined.settle_end + 600
+    for k, offset in enumerate((HOST_CHECK_END, HOST_CHECK_END + 1)):
+        stim.timed_wr(write, C.CTRL, 1)
+        start = write + 2
+        stim.timed_rd(write + 3, C.STATUS, 1, 1)
+        stim.timed_rd(start + offset - 1, C.STATUS, 1 - k, 1)
+        stim.timed_rd(start + offset + 8, C.STATUS, 2, 3)
+        write = start + offset + 400
+
+    # Refused commit followed at once by a held shadow write, a shadow read and a second commit
+    start = write + 2
+    end = start + HOST_CHECK_END
+    stim.timed_wr(write, C.CTRL, 1)
+    _ready_wr(stim, write + 1, C.LATENCY, 150, end + 2)
+    stim.timed_rd(write + 2, C.LATENCY, 150, 0xFF, end + 8)
+    stim.timed_rd(write + 3, C.STATUS, 2, 3, end + 11)
+    second = end + 20
+    _ready_wr(stim, second, C.CTRL, 1, second + 2)
+    model = casekit.predict(stim)
+    commit = model.commits[-1]
+    if commit.request != second + 1 or not commit.host:
+        raise SystemExit("refused_commit: the second commit is not served from its request")
+    refused = model.refusals[-1]
+    if refused.check_end != end or model.shadow_ready(write + 3, True) != end + 2:
+        raise SystemExit("refused_commit: the model does not place the shadow hold at %d" % end)
+    stim.note("last refusal: request %d, check end %d; second commit: request %d, flush %d" % (refused.request, end, commit.request, commit.flush))
+    casekit.sequence_reads(stim, model, commit)
+    casekit.snap_edges(stim, commit)
+    last = casekit.mix(gen, commit.settle_end + 300, 10, 300, charged_every=3)
+    casekit.finish(stim, last)
+
+
+refused_commit.seed = 80
+
+# A refused host sequence with the engine idle ends at s + 454
+HOST_CHECK_END = 454
+
+
 def message_timing(stim):
     """Decisions a few cycles apart with no accept deadtime, so the queue fills and frees at cycles set by the message start."""
     origin = casekit.setup(
@@ -235,5 +398,8 @@ CASES = {
     "safe_load": safe_load,
     "calibration": calibration,
     "periodic_setup": periodic_setup,
+    "periodic_chatter": periodic_chatter,
+    "flush_phases": flush_phases,
+    "refused_commit": refused_commit,
     "message_timing": message_timing,
 }

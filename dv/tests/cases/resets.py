@@ -4,6 +4,7 @@ from tkmodel import casekit
 from tkmodel import config as C
 from tkmodel import watchdog as W
 from tkmodel.model import Model
+from tkmodel.neural import encode_row
 
 TIMEOUT = 512
 SAFE_TIMEOUT = 64
@@ -48,6 +49,31 @@ def _force_reset(stim, unit, low_at):
     return low_at + _timeout_of(stim, unit)
 
 
+PROBE_TILE = 5
+STUCK_RO = 40
+CLEARED_RO = 52
+
+
+def _spike_probe(stim):
+    """Weights that pass a spike of the probe tile to output neuron 0 in the same tick."""
+    rows = [(0, 0, 0, encode_row(PROBE_TILE, [31] * 8)), (1, 0, 0, encode_row(0, [31] * 8))]
+    stim.load_weights(rows)
+    fields = [(C.CORE, 0, 16, 16), (C.L2_CFG0, 0, 16, 16), (C.CORE + 4, 8, 4, 0), (C.L2_CFG1, 8, 4, 0)]
+    for lsb in (0, 16):
+        fields += [(C.TILE + 8 * PROBE_TILE, lsb, 4, 1), (C.TILE + 8 * PROBE_TILE, lsb + 4, 6, 0)]
+    return fields
+
+
+def _spike_burst(stim, gen, stop, after):
+    """Probe tile chatter that leaves pending counts at a cycle, and gammas on the ticks from a later one."""
+    for readout in (2 * PROBE_TILE, 2 * PROBE_TILE + 1):
+        gen.chatter(readout, stop - 100, stop - 20)
+    first = -(-after // 16)
+    for k in (first, first + 3):
+        t0 = 16 * k + 4
+        gen.gamma(casekit.tower_at(t0 - 12, 8), t0 - 12, energy=250.0)
+
+
 def local_reset(unit):
     def build(stim):
         words = [(C.CTRL, IRQ_EN)] + _timeouts(TIMEOUT)
@@ -55,9 +81,19 @@ def local_reset(unit):
         # A long accept deadtime that the trigger reset must cut short
         if unit == W.TRIGGER:
             words.append((C.MODE_CFG + 4, 0x0007 | 400 << 16))
-        origin = casekit.setup(stim, words=words)
+        fields = []
+        if unit in (W.SPIKE, W.TRIGGER):
+            fields = _spike_probe(stim)
+        if unit == W.HEALTH:
+            words.append((C.HM_STUCK, 2048))
+        origin = casekit.setup(stim, words=words, fields=fields)
         gen = casekit.generator(stim)
         latency = stim.active.view().latency
+
+        # A readout stuck high through the monitor reset, and one whose stuck flag sets and clears before it
+        if unit == W.HEALTH:
+            gen.stuck(STUCK_RO, origin + 100)
+            stim.pulse(CLEARED_RO, origin + 100, 2800)
         _physics(gen, origin + 128, origin + 3000, 300)
 
         # Reset in mid-traffic, with one decision falling inside it
@@ -67,15 +103,42 @@ def local_reset(unit):
             _physics(gen, origin + 3000, start - 400, 300)
         gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start + 40 - latency - 12, energy=250.0)
 
-        # An accept whose deadtime runs into the trigger reset, and a decision after the settle that it would have made DEAD
+        # An accept whose deadtime runs into the trigger reset, and events in flight at several ages: decided in
+        # the first reset cycle, inside the reset, in the last settle cycle and just after the settle
         if unit == W.TRIGGER:
             gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start - 120 - latency - 12, energy=250.0)
-            gen.gamma(int(gen.rng.integers(0, C.N_TOWERS)), start - 52, energy=250.0)
+            for decision in (start + 1, start + 70, start + W.SPAN, start + W.SPAN + 9):
+                t0 = decision - latency
+                gen.gamma(casekit.tower_at(t0 - 12, 8), t0 - 12, energy=250.0)
+
+            # Probe spikes in the window of the last one, whose tick outputs arrive during the reset
+            for readout in (2 * PROBE_TILE, 2 * PROBE_TILE + 1):
+                gen.chatter(readout, start + W.SPAN + 9 - latency - 24, start + W.SPAN + 9 - latency - 6)
 
         # A gamma whose track rises just after the conditioner settles, vetoed for its unknown veto
         if unit == W.COND:
             tower = (start + W.SPAN - 10) % 8
             stim.frame(start + W.SPAN - 10, tower, 0, 0x1C, 0x1C, 200, 200)
+
+        # A window open at the conditioner reset, and a second track rising in the first cycle of its unknown veto
+        if unit == W.COND:
+            first = start - 3 - 12
+            stim.frame(first, first % 8, 0, 0x1C, 0x1C, 200, 200)
+            second = start + 2 - 12
+            stim.frame(second, second % 8 + 8, 0, 0x38, 0x38, 30, 0)
+
+        # A window open at the link group reset, and tracks in the first frames after the settle
+        if unit == W.LINK:
+            first = start - 3 - 12
+            stim.frame(first, first % 8, 0, 0x1C, 0x1C, 200, 200)
+            settled = start + W.SPAN
+            for k, frame in enumerate((settled, settled + 5, settled + 24)):
+                stim.frame(frame, frame % 8 + 8 * (k % 2), 0, 0x0E, 0x0E, 200, 200)
+
+        # Pending spikes of the probe tile before the encoder reset, which the reset must clear
+        if unit == W.SPIKE:
+            _spike_burst(stim, gen, origin + 3250, origin + 3250 - 16)
+            _spike_burst(stim, gen, start, start + W.SPAN)
 
         # A calorimeter window open when the coincidence unit enters reset
         if unit == W.COINC:
@@ -90,6 +153,13 @@ def local_reset(unit):
         # Traffic after the settle, and snapshots across the reset
         after = start + W.SPAN + W.FRONT_TAIL + 64
         frames = _physics(gen, after, after + 3000, 300)
+
+        # The stuck readout keeps its flags and masks, and the log entries made before the reset are read back
+        if unit == W.HEALTH:
+            model = casekit.predict(stim)
+            read = casekit.quiet_read_cycle(STUCK_RO, start + W.SPAN + 600)
+            stim.timed_rd(read, C.HM_STATUS + 4 * STUCK_RO, casekit.hm_status(model, STUCK_RO, read), 0xFFFFFFFF)
+            casekit.read_mask_log(stim, model, read + 300)
         stim.wd_snap(start - 200)
         stim.wd_snap(start + W.SPAN + 40)
         casekit.finish(stim, frames[-1] + 64)
@@ -109,21 +179,22 @@ def stuck(unit):
         timeout = _timeout_of(stim, unit)
         _physics(gen, origin + 128, origin + 2500, 300)
 
-        # Release a forced beat and freeze the unit in the same cycle
+        # Freeze the unit under a forced beat, and release the beat once the stuck state has landed
         at = origin + 3000
+        free = at + W.HOOK_LANDS
         stim.heartbeat(at - 16, unit, "high")
-        stim.heartbeat(at, unit, "free")
         stim.stuck(at, unit)
-        start = at + timeout
+        stim.heartbeat(free, unit, "free")
+        start = free + timeout
 
         # Hold busy over the landing of a trigger hook, whose held deadtime is dead from there on
         if unit == W.TRIGGER:
             stim.set_busy(at - 32, 1)
             stim.set_busy(at + 32, 0)
 
-        # Hold busy over the reset, whose start is known to two cycles
-        stim.set_busy(start - 32, 1)
-        stim.set_busy(start + W.STUCK_LATE + W.SPAN + 32, 0)
+        # Snapshots at both edges of the reset and settle time
+        stim.snap(start - 1)
+        stim.snap(start + W.SPAN - 1)
 
         # Later events, and time for a second timeout that must not come
         after = start + W.SPAN + W.FRONT_TAIL + 64
@@ -178,9 +249,14 @@ def safe_mode(stim):
         low_at = start + W.SPAN + 300
     last = starts[-1]
 
-    # Cover the safe load, whose sequence timing is not specified
-    stim.set_busy(last - 64, 1)
-    stim.set_busy(last + 1600, 0)
+    # Hold busy over the mask updates that follow the safe load, whose health thresholds change
+    # during the copy, but not over the safe sequence itself
+    stim.end_cycle = last + 4000
+    model = Model(stim).run()
+    stim.end_cycle = None
+    safe = [c for c in model.commits if c.safe][0]
+    stim.set_busy(safe.settle_end - 2, 1)
+    stim.set_busy(safe.settle_end + 1600, 0)
     check = last + 1700
     stim.end_cycle = check + 4000
     model = Model(stim).run()
@@ -296,6 +372,32 @@ def fault_log_full(stim):
 fault_log_full.seed = 904
 
 
+def wd_period(stim):
+    """Spike encoder resets on both sides of two WD_WINDOW boundaries, the second count reaching WD_LIMIT."""
+    window = 8192
+    words = [(C.CTRL, IRQ_EN), (C.WD_CTRL, 2 | window << 8)] + _timeouts(SAFE_TIMEOUT, [W.SPIKE])
+    origin = casekit.setup(stim, words=words)
+    if origin + 1024 > window:
+        raise SystemExit("wd_period: the setup commit must load WD_WINDOW before the first period ends")
+    gen = casekit.generator(stim)
+    _physics(gen, origin + 128, window - 900, 300)
+
+    # One reset in the first period, one whose cycle before is the first of the second period,
+    # and one whose first cycle is the first of the third, counted in the second
+    starts = [window - 400, window + 1, 2 * window]
+    for start in starts:
+        _force_reset(stim, W.SPIKE, start - _timeout_of(stim, W.SPIKE))
+    _physics(gen, window + 300, 2 * window - 500, 300)
+    stim.wd_snap(2 * window - 200)
+    frames = _physics(gen, 2 * window + 1200, 2 * window + 3000, 300)
+    stim.wd_snap(2 * window + 1100)
+    casekit.finish(stim, frames[-1] + 64)
+    _expect(stim)
+
+
+wd_period.seed = 905
+
+
 CASES = {}
 for _unit, _name in enumerate(W.UNIT_NAMES):
     CASES["local_reset_" + _name] = local_reset(_unit)
@@ -304,3 +406,4 @@ CASES["safe_mode"] = safe_mode
 CASES["evt_out_cut"] = evt_out_cut
 CASES["long_waits"] = long_waits
 CASES["fault_log_full"] = fault_log_full
+CASES["wd_period"] = wd_period
