@@ -137,7 +137,8 @@ $(addprefix test-tb_,$(TB_WD_CASES)): test-tb_%: $(BUILD)/model/%.stim
 
 # Commit and mask update timing, calibration triggers and physics corner cases
 TB_COMMIT_CASES := storm_high busy_upsets commit_drain mask_mid_physics commit_with_mask commit_before_mask \
-	safe_load calibration periodic_setup periodic_chatter message_timing flush_phases refused_commit
+	safe_load calibration periodic_setup periodic_chatter message_timing flush_phases refused_commit \
+	hm_window_commit
 
 TESTS += $(addprefix tb_,$(TB_COMMIT_CASES))
 PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_COMMIT_CASES)))

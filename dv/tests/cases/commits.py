@@ -360,6 +360,42 @@ refused_commit.seed = 80
 HOST_CHECK_END = 454
 
 
+def hm_window_commit(stim):
+    """A host commit that raises HM_WINDOW from 16 to 24 sweeps in the middle of a window."""
+    origin = casekit.setup(stim, words=[(C.HM_WINDOW, 16)])
+    gen = casekit.generator(stim)
+    readout = 100
+    sweep = 256
+
+    # Four pulses a sweep on one readout
+    cycle = origin + 100
+    stop = origin + 60 * sweep
+    while cycle < stop:
+        stim.pulse(readout, cycle, 3)
+        cycle += 64
+
+    # The copy falls where the sweep counter is near 5, far from both window ends
+    first_end = (origin // sweep // 16 + 2) * 16 - 1
+    write = (first_end + 5) * sweep - FLUSH_AFTER_WRITE + 64
+    stim.timed_wr(write - 4, C.HM_WINDOW, 24)
+    stim.timed_wr(write, C.CTRL, 1)
+    model = casekit.predict(stim)
+    commit = model.commits[-1]
+    stim.note("window end at sweep %d, commit flush %d (sweep %d)" % (first_end, commit.flush, commit.flush // sweep))
+
+    # Read the last window count after each window end, half a sweep from the visit
+    for end in (first_end, first_end + 16, first_end + 24, first_end + 48):
+        read = casekit.quiet_read_cycle(readout, (end + 1) * sweep + 300)
+        stim.timed_rd(read, C.HM_STATUS + 4 * readout, casekit.hm_status(model, readout, read), 0xFFFFFF)
+        read = casekit.quiet_read_cycle(readout, end * sweep - 300)
+        stim.timed_rd(read, C.HM_STATUS + 4 * readout, casekit.hm_status(model, readout, read), 0xFFFFFF)
+    last = casekit.mix(gen, origin + 300, 10, 500, charged_every=3)
+    casekit.finish(stim, max(last, (first_end + 50) * sweep))
+
+
+hm_window_commit.seed = 81
+
+
 def message_timing(stim):
     """Decisions a few cycles apart with no accept deadtime, so the queue fills and frees at cycles set by the message start."""
     origin = casekit.setup(
@@ -401,5 +437,6 @@ CASES = {
     "periodic_chatter": periodic_chatter,
     "flush_phases": flush_phases,
     "refused_commit": refused_commit,
+    "hm_window_commit": hm_window_commit,
     "message_timing": message_timing,
 }
