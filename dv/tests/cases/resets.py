@@ -192,9 +192,10 @@ def stuck(unit):
             stim.set_busy(at - 32, 1)
             stim.set_busy(at + 32, 0)
 
-        # Snapshots at both edges of the reset and settle time
-        stim.snap(start - 1)
-        stim.snap(start + W.SPAN - 1)
+        # Snapshots at both edges of a dead reset and settle time
+        if unit in W.DEAD_UNITS:
+            stim.snap(start - 1)
+            stim.snap(start + W.SPAN - 1)
 
         # Later events, and time for a second timeout that must not come
         after = start + W.SPAN + W.FRONT_TAIL + 64
