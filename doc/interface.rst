@@ -962,6 +962,7 @@ Offset   Name              Acc   Content
 0x050C   FAULT_TIME_HI     RO    Oldest entry time tag [47:32]
 0x0510   FAULT_POP         WO    Any write removes the oldest entry
 0x0514   WD_RESETS         RO    [15:0] local resets issued
+0x0540   UPSET_COUNT[g]    RO    0x0540 + 4g: [15:0] cycles in which a triplicated register of group g disagreed
 0x0600   MASKLOG_STATUS    RO    [5:0] entries held, [31:16] dropped entries
 0x0604   MASKLOG_HEAD      RO    Oldest entry: [7:0] readout, [8] new staged bit, [9] hot, [10] dead, [11] stuck, [31] valid
 0x0608   MASKLOG_TIME_LO   RO    Oldest entry time tag [31:0]
@@ -970,6 +971,16 @@ Offset   Name              Acc   Content
 =======  ================  ====  ========================================================
 
 With the fault log empty, FAULT_HEAD, FAULT_TIME_LO and FAULT_TIME_HI read zero.
+
+Group g of UPSET_COUNT is watched unit g for g = 0 to 10, and group 11 is the
+fault manager with its watchdog and the upset counts themselves. An upset in
+one copy of a triplicated register makes the copies disagree until the vote
+refreshes that copy at the end of the cycle, so each corrected upset counts
+one. A disagreement in cycle n is counted in the value read from cycle n + 2
+on, and upsets of one group in one cycle count once. The counts are
+triplicated, wrap at 2^16, are kept through local resets and are cleared by
+the global reset. Corrected memory words are counted apart, in CFG_ECC,
+SHADOW_SCRUB and NN_ECC_COUNT.
 The mask log holds 32 entries and behaves as the fault log, and its head
 registers likewise read zero while it is empty.
 

@@ -118,6 +118,7 @@ module tk_cfg #(
     input  [                5:0] fault_level_i,
     input  [`TK_SMALL_CNT_W-1:0] fault_overflow_i,
     input  [`TK_SMALL_CNT_W-1:0] wd_reset_count_i,
+    input  [`TK_N_GROUPS*`TK_UPSET_CNT_W-1:0] upset_count_i,
     output                       fault_pop_o,
 
     input                        masklog_valid_i,
@@ -395,6 +396,7 @@ module tk_cfg #(
       .fault_level_i         (fault_level_i),
       .fault_overflow_i      (fault_overflow_i),
       .wd_reset_count_i      (wd_reset_count_i),
+      .upset_count_i         (upset_count_i),
       .masklog_valid_i       (masklog_valid_i),
       .masklog_readout_i     (masklog_readout_i),
       .masklog_new_mask_i    (masklog_new_mask_i),

@@ -59,6 +59,7 @@ module tk_cfg_regs #(
     input [                5:0] fault_level_i,
     input [`TK_SMALL_CNT_W-1:0] fault_overflow_i,
     input [`TK_SMALL_CNT_W-1:0] wd_reset_count_i,
+    input [`TK_N_GROUPS*`TK_UPSET_CNT_W-1:0] upset_count_i,
 
     // Mask log
     input                       masklog_valid_i,
@@ -112,6 +113,16 @@ module tk_cfg_regs #(
   wire page_masklog = (addr[15:8] == 8'h06);
   wire page_neural = (addr[15:8] == 8'h07);
   wire page_health = (addr[15:8] >= 8'h08) && (addr[15:8] <= 8'h0A);
+  // Select an upset count by group
+  localparam MAP_GROUPS = 16;
+  localparam [15:0] UPSET_BASE = `TK_REG_UPSET_COUNT_BASE;
+
+  wire [MAP_GROUPS*`TK_UPSET_CNT_W-1:0] upset_all = {
+    {((MAP_GROUPS - `TK_N_GROUPS) * `TK_UPSET_CNT_W) {1'b0}}, upset_count_i
+  };
+  wire upset_hit = (addr[15:6] == UPSET_BASE[15:6]) && ({1'b0, addr[5:2]} < `TK_N_GROUPS);
+  wire [`TK_UPSET_CNT_W-1:0] upset_data = upset_all[addr[5:2]*`TK_UPSET_CNT_W+:`TK_UPSET_CNT_W];
+
   wire in_shadow = (addr >= `TK_CFG_BASE) && (addr < `TK_CFG_BASE + 4 * `TK_CFG_WORDS);
 
   // Widen the per-engine, per-tower and per-readout inputs to the full map
@@ -307,7 +318,10 @@ module tk_cfg_regs #(
         `TK_REG_FAULT_TIME_HI: rdata_o = fault_valid_i ? {16'd0, fault_time_i[47:32]} : 32'd0;
         `TK_REG_FAULT_POP: writable_o = 1'b1;
         `TK_REG_WD_RESETS: rdata_o = {16'd0, wd_reset_count_i};
-        default: readable_o = 1'b0;
+        default: begin
+          readable_o = upset_hit;
+          rdata_o = {16'd0, upset_data};
+        end
       endcase
     end else if (aligned && page_masklog) begin
       readable_o = 1'b1;

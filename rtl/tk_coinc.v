@@ -52,7 +52,8 @@ module tk_coinc #(
     output                                       window_busy_o,
     output [N_TILES+(`TK_LAYERS+2)*N_TOWERS-1:0] spike_in_o,
 
-    output heartbeat_o
+    output heartbeat_o,
+    output tmr_mismatch_o
 );
 
   localparam LAYERS = `TK_LAYERS;
@@ -66,7 +67,7 @@ module tk_coinc #(
 
   // Run the free-running stamp, triplicated because the tower delays and the heartbeat follow it
   wire [`TK_DELAY_W-1:0] stamp;
-  wire unused_stamp_mismatch;
+  wire stamp_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(`TK_DELAY_W)
@@ -76,7 +77,7 @@ module tk_coinc #(
       .load_i    (1'b1),
       .d_i       (stamp + 1'b1),
       .q_o       (stamp),
-      .mismatch_o(unused_stamp_mismatch)
+      .mismatch_o(stamp_mismatch)
   );
 
   // Delay each tile hit with its unavailable flag
@@ -255,6 +256,7 @@ module tk_coinc #(
   // window survives it
   wire in_reset = local_rst_i | settle_i;
   wire window_legal;
+  wire window_mismatch;
 
   tk_trig_window u_window (
       .clk          (clk),
@@ -271,7 +273,8 @@ module tk_coinc #(
       .evt_t0_o     (evt_t0_o),
       .evt_summary_o(evt_summary_o),
       .window_busy_o(window_busy_o),
-      .state_legal_o(window_legal)
+      .state_legal_o(window_legal),
+      .tmr_mismatch_o(window_mismatch)
   );
 
   // Beat every 16 stamp steps while the window control is legal
@@ -286,5 +289,6 @@ module tk_coinc #(
   end
 
   assign heartbeat_o = heartbeat_reg;
+  assign tmr_mismatch_o = stamp_mismatch | window_mismatch;
 
 endmodule

@@ -42,7 +42,8 @@ module tk_counters #(
     output [`TK_SMALL_CNT_W-1:0] pps_early_count_o,
     output [`TK_SMALL_CNT_W-1:0] pps_step_count_o,
     output [`TK_CNT_W-1:0] tmr_mismatch_count_o,
-    output heartbeat_o
+    output heartbeat_o,
+    output tmr_mismatch_o
 );
 
   localparam CNT_W = `TK_CNT_W;
@@ -276,6 +277,8 @@ module tk_counters #(
       .mismatch_o(beat_mismatch)
   );
 
-  wire unused_mission = ^{mission_time_i[31:`TK_TAG_SEC_W], beat_mismatch};
+  wire unused_mission = ^mission_time_i[31:`TK_TAG_SEC_W];
+
+  assign tmr_mismatch_o = (|mismatch) | beat_mismatch;
 
 endmodule

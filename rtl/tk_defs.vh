@@ -174,6 +174,11 @@
 `define TK_UNIT_COUNT 10
 `define TK_UNIT_NONE 15
 
+// Upset count groups: the watched units, then the fault manager
+`define TK_N_GROUPS 12
+`define TK_GROUP_FAULT 11
+`define TK_UPSET_CNT_W 16
+
 // Fault causes
 `define TK_CAUSE_W 4
 `define TK_CAUSE_WATCHDOG 4'd1
@@ -267,6 +272,7 @@
 `define TK_REG_FAULT_TIME_HI 16'h050C
 `define TK_REG_FAULT_POP 16'h0510
 `define TK_REG_WD_RESETS 16'h0514
+`define TK_REG_UPSET_COUNT_BASE 16'h0540
 
 `define TK_REG_MASKLOG_STATUS 16'h0600
 `define TK_REG_MASKLOG_HEAD 16'h0604

@@ -27,7 +27,8 @@ module tk_evt_out #(
     output [31:0] m_axis_tdata,
     output m_axis_tlast,
 
-    output heartbeat_o
+    output heartbeat_o,
+    output tmr_mismatch_o
 );
 
   localparam SLOTS = `TK_MSG_SLOTS;
@@ -315,6 +316,6 @@ module tk_evt_out #(
   assign m_axis_tdata  = out_data_reg;
   assign m_axis_tlast  = out_last;
 
-  wire unused_mismatch = ^{queue_mismatch, progress_mismatch, index_mismatch, beat_mismatch};
+  assign tmr_mismatch_o = queue_mismatch | progress_mismatch | index_mismatch | beat_mismatch;
 
 endmodule

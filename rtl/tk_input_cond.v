@@ -20,7 +20,8 @@ module tk_input_cond #(
     output [                N_TILES-1:0] tile_unavail_o,
     output [              2*N_TILES-1:0] ro_pulse_o,
     output [              2*N_TILES-1:0] ro_level_o,
-    output                               heartbeat_o
+    output                               heartbeat_o,
+    output                               tmr_mismatch_o
 );
 
   localparam N_RO = 2 * N_TILES;
@@ -88,7 +89,7 @@ module tk_input_cond #(
   // second keeps that fault, so the beat stops until the local reset reloads the ring.
   wire [RING_W-1:0] ring;
   wire [RING_W-1:0] ring_next = local_rst_i ? RING_FIRST : {ring[RING_W-2:0], ring[RING_W-1]};
-  wire unused_ring_mismatch;
+  wire ring_mismatch;
 
   tk_tmr_reg #(
       .WIDTH      (RING_W),
@@ -99,7 +100,7 @@ module tk_input_cond #(
       .load_i    (1'b1),
       .d_i       (ring_next),
       .q_o       (ring),
-      .mismatch_o(unused_ring_mismatch)
+      .mismatch_o(ring_mismatch)
   );
 
   wire ring_legal = (ring != {RING_W{1'b0}}) && ((ring & (ring - 1'b1)) == {RING_W{1'b0}});
@@ -118,5 +119,6 @@ module tk_input_cond #(
   assign ro_pulse_o  = pulse;
   assign ro_level_o  = level;
   assign heartbeat_o = heartbeat_reg;
+  assign tmr_mismatch_o = ring_mismatch;
 
 endmodule

@@ -20,7 +20,8 @@ module tk_link_rx (
     output [`TK_LINK_CNT_W-1:0] sync_errors_o,
     output [`TK_LINK_CNT_W-1:0] seq_errors_o,
     output [`TK_LINK_CNT_W-1:0] lock_losses_o,
-    output                      heartbeat_o
+    output                      heartbeat_o,
+    output                      tmr_mismatch_o
 );
 
   localparam FRAME_W = 8 * `TK_FRAME_LEN;
@@ -50,7 +51,7 @@ module tk_link_rx (
   // for the group heartbeat. The voted value keeps the register name.
   wire [SLOT_W-1:0] slot_reg;
   wire [SLOT_W-1:0] slot_next = local_rst_i ? {SLOT_W{1'b0}} : slot_reg + 1'b1;
-  wire unused_slot_mismatch;
+  wire slot_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(SLOT_W)
@@ -60,7 +61,7 @@ module tk_link_rx (
       .load_i    (1'b1),
       .d_i       (slot_next),
       .q_o       (slot_reg),
-      .mismatch_o(unused_slot_mismatch)
+      .mismatch_o(slot_mismatch)
   );
 
   // Beat once per frame period
@@ -273,5 +274,6 @@ module tk_link_rx (
   assign seq_errors_o = seq_errors_reg;
   assign lock_losses_o = lock_losses_reg;
   assign heartbeat_o = heartbeat_reg;
+  assign tmr_mismatch_o = slot_mismatch;
 
 endmodule

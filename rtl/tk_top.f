@@ -48,6 +48,7 @@ rtl/tk_trig_window.v
 rtl/tk_trigger.v
 rtl/tk_trigger_deadtime.v
 rtl/tk_trigger_engines.v
+rtl/tk_upset_count.v
 rtl/tk_trigger_neural.v
 rtl/tk_weight_port.v
 rtl/tk_top.v

@@ -54,6 +54,11 @@ module tk_top #(
   wire front_inhibit;
   wire [N_TOWERS-1:0] link_heartbeat;
 
+  // Corrected triplet upsets by group
+  wire [`TK_N_GROUPS-1:0] unit_mismatch;
+  wire [N_TOWERS-1:0] link_mismatch;
+  wire [`TK_N_GROUPS*`TK_UPSET_CNT_W-1:0] upset_count;
+
   // Time base and time tag
   wire [`TK_TIMEBASE_W-1:0] timebase;
   wire [`TK_TAG_W-1:0] time_tag;
@@ -278,7 +283,8 @@ module tk_top #(
       .tile_unavail_o (tile_unavail),
       .ro_pulse_o     (ro_pulse),
       .ro_level_o     (ro_level),
-      .heartbeat_o    (heartbeat[`TK_UNIT_COND])
+      .heartbeat_o    (heartbeat[`TK_UNIT_COND]),
+      .tmr_mismatch_o (unit_mismatch[`TK_UNIT_COND])
   );
 
   // Link receivers
@@ -303,7 +309,8 @@ module tk_top #(
           .sync_errors_o(link_sync_errors[`TK_LINK_CNT_W*tower+:`TK_LINK_CNT_W]),
           .seq_errors_o (link_seq_errors[`TK_LINK_CNT_W*tower+:`TK_LINK_CNT_W]),
           .lock_losses_o(link_lock_losses[`TK_LINK_CNT_W*tower+:`TK_LINK_CNT_W]),
-          .heartbeat_o  (link_heartbeat[tower])
+          .heartbeat_o  (link_heartbeat[tower]),
+          .tmr_mismatch_o(link_mismatch[tower])
       );
     end
   endgenerate
@@ -311,6 +318,7 @@ module tk_top #(
   // The link group beats only when every receiver does, so a receiver whose slot counter
   // slipped out of step makes the watchdog reset the whole group.
   assign heartbeat[`TK_UNIT_LINK] = &link_heartbeat;
+  assign unit_mismatch[`TK_UNIT_LINK] = |link_mismatch;
 
   // Channel health monitor
   tk_health_mon #(
@@ -394,7 +402,8 @@ module tk_top #(
       .evt_summary_o     (evt_summary),
       .window_busy_o     (window_busy),
       .spike_in_o        (spike_in),
-      .heartbeat_o       (heartbeat[`TK_UNIT_COINC])
+      .heartbeat_o       (heartbeat[`TK_UNIT_COINC]),
+      .tmr_mismatch_o    (unit_mismatch[`TK_UNIT_COINC])
   );
 
   // Spike encoder
@@ -535,7 +544,8 @@ module tk_top #(
       .cycle_dead_o      (cycle_dead),
       .in_flight_o       (events_in_flight),
       .flight_ecc_fault_o(flight_ecc_fault),
-      .heartbeat_o       (heartbeat[`TK_UNIT_TRIGGER])
+      .heartbeat_o       (heartbeat[`TK_UNIT_TRIGGER]),
+      .tmr_mismatch_o    (unit_mismatch[`TK_UNIT_TRIGGER])
   );
 
   // Hardened counters and time tag
@@ -576,7 +586,8 @@ module tk_top #(
       .pps_early_count_o     (pps_early_count),
       .pps_step_count_o      (pps_step_count),
       .tmr_mismatch_count_o  (tmr_mismatch_count),
-      .heartbeat_o           (heartbeat[`TK_UNIT_COUNT])
+      .heartbeat_o           (heartbeat[`TK_UNIT_COUNT]),
+      .tmr_mismatch_o        (unit_mismatch[`TK_UNIT_COUNT])
   );
 
   // Event output
@@ -601,7 +612,8 @@ module tk_top #(
       .m_axis_tready (m_axis_tready),
       .m_axis_tdata  (m_axis_tdata),
       .m_axis_tlast  (m_axis_tlast),
-      .heartbeat_o   (heartbeat[`TK_UNIT_EVT_OUT])
+      .heartbeat_o   (heartbeat[`TK_UNIT_EVT_OUT]),
+      .tmr_mismatch_o(unit_mismatch[`TK_UNIT_EVT_OUT])
   );
 
   // Watchdog and fault manager
@@ -633,6 +645,21 @@ module tk_top #(
       .fault_overflow_o  (fault_overflow),
       .reset_count_o     (wd_reset_count),
       .fault_irq_o       (fault_irq_o)
+  );
+
+  // Count corrected upsets by group
+  assign unit_mismatch[`TK_UNIT_HEALTH] = 1'b0;
+  assign unit_mismatch[`TK_UNIT_SPIKE] = 1'b0;
+  assign unit_mismatch[`TK_UNIT_L1] = 1'b0;
+  assign unit_mismatch[`TK_UNIT_L2] = 1'b0;
+  assign unit_mismatch[`TK_UNIT_CFG] = 1'b0;
+  assign unit_mismatch[`TK_GROUP_FAULT] = 1'b0;
+
+  tk_upset_count u_upset_count (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .mismatch_i(unit_mismatch),
+      .count_o   (upset_count)
   );
 
   // Configuration and APB slave
@@ -745,6 +772,7 @@ module tk_top #(
       .fault_level_i         (fault_level),
       .fault_overflow_i      (fault_overflow),
       .wd_reset_count_i      (wd_reset_count),
+      .upset_count_i         (upset_count),
       .fault_pop_o           (fault_pop),
       .masklog_valid_i       (masklog_valid),
       .masklog_readout_i     (masklog_readout),

@@ -17,7 +17,8 @@ module tk_trig_window (
     output reg [    `TK_TIMEBASE_W-1:0] evt_t0_o,
     output reg [      `TK_FE_SUM_W-1:0] evt_summary_o,
     output                              window_busy_o,
-    output                              state_legal_o
+    output                              state_legal_o,
+    output                              tmr_mismatch_o
 );
 
   localparam CNT_W = `TK_WIN_W - 1;
@@ -60,7 +61,7 @@ module tk_trig_window (
     end
   end
 
-  wire unused_control_mismatch;
+  wire control_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(CNT_W + 1)
@@ -70,7 +71,7 @@ module tk_trig_window (
       .load_i    (1'b1),
       .d_i       (control_next),
       .q_o       (control),
-      .mismatch_o(unused_control_mismatch)
+      .mismatch_o(control_mismatch)
   );
 
   // Gather the summary of this cycle
@@ -103,5 +104,7 @@ module tk_trig_window (
   assign evt_valid_o   = rearm & legal;
   assign window_busy_o = active | evt_valid_o;
   assign state_legal_o = legal;
+
+  assign tmr_mismatch_o = control_mismatch;
 
 endmodule

@@ -48,7 +48,8 @@ module tk_trigger #(
     output cycle_dead_o,
     output in_flight_o,
     output flight_ecc_fault_o,
-    output heartbeat_o
+    output heartbeat_o,
+    output tmr_mismatch_o
 );
 
   `include "tk_secded_width.vh"
@@ -412,8 +413,10 @@ module tk_trigger #(
   );
 
   assign heartbeat_o = beat;
+  assign tmr_mismatch_o = push_mismatch | head_mismatch | head_t0_mismatch | timebase_mismatch |
+      s1_mismatch | s2_mismatch | flight_fault_mismatch | beat_mismatch;
 
-  // Leave the queue level and the voter flags to the bound checker
+  // Leave the queue level and the error flags to the bound checker
   wire unused_status = ^{
     evt_t0_i[`TK_TIMEBASE_W-1:T0_W],
     first_cycle[T0_W-1],
@@ -424,17 +427,9 @@ module tk_trigger #(
     flight_full,
     flight_level,
     head_single_err,
-    push_mismatch,
-    head_mismatch,
-    head_t0_mismatch,
     flight_single_err,
     flight_uncorr,
-    flight_entry[SUM_W-1:0],
-    s1_mismatch,
-    s2_mismatch,
-    timebase_mismatch,
-    flight_fault_mismatch,
-    beat_mismatch
+    flight_entry[SUM_W-1:0]
   };
 
 endmodule
