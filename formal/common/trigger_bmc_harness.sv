@@ -119,6 +119,7 @@ module trigger_bmc_harness #(
   wire in_flight;
   wire flight_ecc_fault;
   wire heartbeat;
+  wire tmr_mismatch;
 
   tk_trigger #(
       .N_ENG(N_ENG),
@@ -160,7 +161,8 @@ module trigger_bmc_harness #(
       .cycle_dead_o      (cycle_dead),
       .in_flight_o       (in_flight),
       .flight_ecc_fault_o(flight_ecc_fault),
-      .heartbeat_o       (heartbeat)
+      .heartbeat_o       (heartbeat),
+      .tmr_mismatch_o    (tmr_mismatch)
   );
 
   // Assert the decision time of every event

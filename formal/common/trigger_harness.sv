@@ -131,6 +131,7 @@ module trigger_harness #(
   wire cycle_dead;
   wire in_flight;
   wire heartbeat;
+  wire tmr_mismatch;
 
   tk_trigger #(
       .N_ENG(N_ENG),
@@ -171,7 +172,8 @@ module trigger_harness #(
       .acc_neural_o     (acc_neural),
       .cycle_dead_o     (cycle_dead),
       .in_flight_o      (in_flight),
-      .heartbeat_o      (heartbeat)
+      .heartbeat_o      (heartbeat),
+      .tmr_mismatch_o   (tmr_mismatch)
   );
 
   // Queue state seen through the voted pointers

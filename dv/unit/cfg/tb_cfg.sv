@@ -219,6 +219,7 @@ module tb_cfg;
       .fault_level_i         (fault_level),
       .fault_overflow_i      (fault_overflow),
       .wd_reset_count_i      (wd_resets),
+      .upset_count_i         ('0),
       .fault_pop_o           (fault_pop),
       .masklog_valid_i       (masklog_valid),
       .masklog_readout_i     (masklog_readout),

@@ -53,6 +53,10 @@ module tb_coinc;
   wire                         window_busy;
   wire [            N_SPK-1:0] spike_in;
   wire                         heartbeat;
+  // Corrected upsets are counted at the top level
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tmr_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   tk_coinc #(
       .N_TILES (NT),
@@ -94,7 +98,8 @@ module tb_coinc;
       .evt_summary_o     (evt_summary),
       .window_busy_o     (window_busy),
       .spike_in_o        (spike_in),
-      .heartbeat_o       (heartbeat)
+      .heartbeat_o       (heartbeat),
+      .tmr_mismatch_o    (tmr_mismatch)
   );
 
   // Stimulus for the next cycle, copied to the DUT inputs after each edge

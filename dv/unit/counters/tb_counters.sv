@@ -44,6 +44,10 @@ module tb_counters;
   wire [15:0] pps_step_count;
   wire [31:0] tmr_mismatch_count;
   wire heartbeat;
+  // Corrected upsets are counted at the top level
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tmr_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always #5 clk = ~clk;
 
@@ -84,7 +88,8 @@ module tb_counters;
       .pps_early_count_o     (pps_early_count),
       .pps_step_count_o      (pps_step_count),
       .tmr_mismatch_count_o  (tmr_mismatch_count),
-      .heartbeat_o           (heartbeat)
+      .heartbeat_o           (heartbeat),
+      .tmr_mismatch_o        (tmr_mismatch)
   );
 
   // Seeded generator

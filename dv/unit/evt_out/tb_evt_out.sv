@@ -36,6 +36,10 @@ module tb_evt_out;
   wire [31:0] tdata;
   wire tlast;
   wire heartbeat;
+  // Corrected upsets are counted at the top level
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tmr_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always #5 clk = ~clk;
 
@@ -60,7 +64,8 @@ module tb_evt_out;
       .m_axis_tready (tready),
       .m_axis_tdata  (tdata),
       .m_axis_tlast  (tlast),
-      .heartbeat_o   (heartbeat)
+      .heartbeat_o   (heartbeat),
+      .tmr_mismatch_o(tmr_mismatch)
   );
 
   // Seeded generator

@@ -34,6 +34,8 @@ module tb_input_cond;
   wire [N_RO-1:0] ro_pulse;
   wire [N_RO-1:0] ro_level;
   wire heartbeat;
+  // Corrected upsets are counted at the top level
+  wire tmr_mismatch;
 
   tk_input_cond #(
       .N_TILES(N_TILES)
@@ -53,7 +55,8 @@ module tb_input_cond;
       .tile_unavail_o (tile_unavail),
       .ro_pulse_o     (ro_pulse),
       .ro_level_o     (ro_level),
-      .heartbeat_o    (heartbeat)
+      .heartbeat_o    (heartbeat),
+      .tmr_mismatch_o (tmr_mismatch)
   );
 
   always #5 clk = ~clk;

@@ -33,6 +33,11 @@ module tb_link_rx;
   wire [CNT_W-1:0] seq_errors;
   wire [CNT_W-1:0] lock_losses;
   wire heartbeat;
+  // Corrected upsets are counted at the top level
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tmr_mismatch;
+  wire peer_tmr_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   tk_link_rx dut (
       .clk          (clk),
@@ -52,7 +57,8 @@ module tb_link_rx;
       .sync_errors_o(sync_errors),
       .seq_errors_o (seq_errors),
       .lock_losses_o(lock_losses),
-      .heartbeat_o  (heartbeat)
+      .heartbeat_o  (heartbeat),
+      .tmr_mismatch_o(tmr_mismatch)
   );
 
   always #5 clk = ~clk;
@@ -80,7 +86,8 @@ module tb_link_rx;
       .sync_errors_o(),
       .seq_errors_o (),
       .lock_losses_o(),
-      .heartbeat_o  (peer_heartbeat)
+      .heartbeat_o  (peer_heartbeat),
+      .tmr_mismatch_o(peer_tmr_mismatch)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

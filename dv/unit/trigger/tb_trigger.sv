@@ -48,6 +48,10 @@ module tb_trigger;
   wire in_flight;
   wire flight_ecc_fault;
   wire heartbeat;
+  // Corrected upsets are counted at the top level
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tmr_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always #5 clk = ~clk;
 
@@ -91,7 +95,8 @@ module tb_trigger;
       .cycle_dead_o     (cycle_dead),
       .in_flight_o      (in_flight),
       .flight_ecc_fault_o(flight_ecc_fault),
-      .heartbeat_o      (heartbeat)
+      .heartbeat_o      (heartbeat),
+      .tmr_mismatch_o   (tmr_mismatch)
   );
 
   // Seeded generator
