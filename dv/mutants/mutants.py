@@ -14,6 +14,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
 UNITS = os.path.join(HERE, "units.txt")
+TABLE_SIZE = 30
+MAX_WAIVERS = 2
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -134,36 +136,76 @@ def mutate(line):
     return None, None
 
 
+def row_ids():
+    """Every id the table has used, rows that left it included."""
+    used = set()
+    with open(TABLE, encoding="utf-8") as handle:
+        for line in handle:
+            used.update(int(number) for number in re.findall(r"\bM(\d+)\b", line))
+    return used
+
+
+def locate(row, lines):
+    """Index of the row's line in the current file, or None and the reason.
+
+    A line whose text is unique in its file is followed wherever edits move it.
+    A text that occurs several times is taken at the row's line number only."""
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None, "line gone"
+    if len(matches) == 1:
+        return matches[0], ""
+    index = int(row["line"]) - 1
+    if index in matches:
+        return index, ""
+    return None, "line moved and its text is not unique (lines %s)" % ", ".join(
+        str(number + 1) for number in matches)
+
+
+def read_lines(path):
+    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+        return handle.read().split("\n")
+
+
 def draw(args):
     if os.path.exists(TABLE) and not args.add:
         print("mutants: the table exists; later draws only add rows (use --add)")
         return 1
     units = load_units()
+
+    # Leave out the lines that rows already hold, wherever they are now
     taken = set()
+    live = 0
     if os.path.exists(TABLE):
-        with open(TABLE, encoding="utf-8") as handle:
-            for row in handle:
-                if not row.startswith("#") and row.strip():
-                    fields = row.rstrip("\n").split("\t")
-                    taken.add((fields[2], int(fields[3])))
+        for row in read_table():
+            live += 1
+            index, _ = locate(row, read_lines(row["file"]))
+            if index is not None:
+                taken.add((row["file"], index + 1))
+    count = args.count if args.count else TABLE_SIZE - live
+    if count <= 0:
+        print("mutants: the table holds %d rows, so there is nothing to draw" % live)
+        return 0
+
     pools = {"control": [], "data": []}
     for unit, prefixes, tests in units:
         for path in unit_files(prefixes):
             for file_path, number, kind, text in candidate_lines(path):
                 if (file_path, number) not in taken:
                     pools[kind].append("%s\t%s\t%d\t%s" % (unit, file_path, number, tests[0]))
-    half = args.count // 2
+    half = count // 2
     if args.kind:
-        picked = spread(shuf(pools[args.kind], args.seed), args.count)
+        picked = spread(shuf(pools[args.kind], args.seed), count)
     else:
         picked = (spread(shuf(pools["control"], args.seed), half) +
-                  spread(shuf(pools["data"], args.seed), args.count - half))
+                  spread(shuf(pools["data"], args.seed), count - half))
+
+    # Number new rows after every id used so far, so no id is reused
+    next_id = max(row_ids(), default=0) + 1 if os.path.exists(TABLE) else 1
     rows = []
-    next_id = len(taken) + 1 + args.left
     for entry in picked:
         unit, path, number, test = entry.split("\t")
-        with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
-            old = handle.read().splitlines()[int(number) - 1]
+        old = read_lines(path)[int(number) - 1]
         operator, new = mutate(old)
         kind = "control" if entry in pools["control"] else "data"
         rows.append("M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s" % (
@@ -177,6 +219,8 @@ def draw(args):
             handle.write("# id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n")
         for row in rows:
             handle.write(row + "\n")
+    for row in rows:
+        print("  " + row.replace("\t", " | "))
     print("mutants: drew %d rows into %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
     return 0
 
@@ -207,64 +251,124 @@ def copy_tree(dest):
             shutil.copy(src, os.path.join(dest, entry))
 
 
+# Lines that the make files and run scripts print for a build or a run without a
+# verdict. They begin with FAIL too, but they are not the test's own verdict.
+WRAPPER_FAIL = re.compile(
+    r": (simulator ended without a verdict|simulator exit \d+|no verdict from the simulation|"
+    r"(Verilator |Icarus )?build( failed)?$|Verilator build|Icarus compile|VPI module build)")
+BUILD_FAIL = re.compile(
+    r"Exiting due to|I give up|error\(s\) during elaboration|No rule to make target|"
+    r"\.mk:\d+: .*No such file|^FAIL [^:]*: (Verilator |Icarus )?(build|compile)", re.M)
+ASSERTION = re.compile(r"%(Error|Fatal): \S+:\d+: Assertion failed.*")
+
+
+def judge(test, proc):
+    """Verdict of one test run on a mutant: pass, kill, no build or error."""
+    log = proc.stdout + proc.stderr
+    if BUILD_FAIL.search(log):
+        return "no build", BUILD_FAIL.search(log).group(0).strip()
+    own = [line for line in log.splitlines()
+           if re.match(r"FAIL %s(:|$)" % re.escape(test), line) and not WRAPPER_FAIL.search(line)]
+    if own:
+        return "kill", own[0]
+    assertion = ASSERTION.search(log)
+    if assertion:
+        return "kill", assertion.group(0)
+    passed = ("PASS " + test) in log.splitlines()
+    if proc.returncode == 0 and passed:
+        return "pass", ""
+    wrapper = [line for line in log.splitlines() if line.startswith("FAIL ")]
+    if wrapper:
+        return "error", wrapper[-1]
+    return "error", "make exit %d without a verdict" % proc.returncode
+
+
+def equivalence_script(ident):
+    for suffix in (".miter", ".eqy"):
+        if os.path.exists(os.path.join(HERE, "equiv", ident + suffix)):
+            return suffix
+    return None
+
+
 def run_one(row, work, timeout):
-    # A mutant proved equivalent is proved again instead of tested
-    if os.path.exists(os.path.join(HERE, "equiv", row["id"] + ".eqy")):
-        proc = subprocess.run([sys.executable, os.path.join(HERE, "equiv", "prove.py"), row["id"]],
-                              env=dict(os.environ, BUILD=os.path.dirname(work)),
-                              capture_output=True, text=True, check=False)
+    """Return the row's result and its detail."""
+    lines = read_lines(row["file"])
+    index, reason = locate(row, lines)
+    if index is None:
+        return ("line gone" if reason == "line gone" else "error"), reason
+
+    # A mutant with a proof script is proved equivalent instead of tested
+    kind = equivalence_script(row["id"])
+    if kind:
+        tool = "miter.py" if kind == ".miter" else "prove.py"
+        try:
+            proc = subprocess.run([sys.executable, os.path.join(HERE, "equiv", tool), row["id"]],
+                                  env=dict(os.environ, BUILD=work), capture_output=True, text=True,
+                                  timeout=2 * timeout, check=False)
+        except subprocess.TimeoutExpired:
+            return "error", "proof not decided within %d s" % (2 * timeout)
         os.makedirs(work, exist_ok=True)
         with open(os.path.join(work, "equiv-%s.log" % row["id"]), "w", encoding="utf-8") as handle:
             handle.write(proc.stdout + proc.stderr)
-        return "proved equivalent" if proc.returncode == 0 else "survived (proof failed)"
+        result = [line for line in proc.stdout.splitlines() if line.startswith(("PASS ", "FAIL "))]
+        if proc.returncode == 0 and result and result[-1].startswith("PASS "):
+            return "proved equivalent", result[-1]
+        if any("counterexample" in line for line in result):
+            return "survived", result[-1]
+        return "error", result[-1] if result else "proof exit %d" % proc.returncode
+
+    # Apply the mutant to a copy of the tree
     dest = os.path.join(work, row["id"])
     copy_tree(dest)
-    path = os.path.join(dest, row["file"])
-    with open(path, encoding="utf-8") as handle:
-        lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Follow a line that other edits moved, as long as its text is unique
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line-gone"
-        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"])
-    with open(path, "w", encoding="utf-8") as handle:
+    with open(os.path.join(dest, row["file"]), "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                            "-Irtl", row["file"]], cwd=dest, capture_output=True, text=True,
                           check=False)
     if lint.returncode != 0 and "syntax error" in (lint.stdout + lint.stderr):
-        return "no-build"
-    # The test column may name several tests; any one that fails kills the mutant
+        return "no build", "syntax error in the mutated line"
+
+    # Run each named test; the first one that kills the mutant ends the row
     for test in row["test"].split(","):
         try:
             proc = subprocess.run(["make", "--no-print-directory", "test-" + test,
                                    "BUILD=" + os.path.join(dest, "build")], cwd=dest,
                                   capture_output=True, text=True, timeout=timeout, check=False)
         except subprocess.TimeoutExpired:
-            return "survived (wall-clock time-out)"
-        log = proc.stdout + proc.stderr
+            return "error", "%s: wall-clock time-out after %d s" % (test, timeout)
         with open(os.path.join(dest, "run-%s.log" % test), "w", encoding="utf-8") as handle:
-            handle.write(log)
-        # A compile error is no kill, whatever the test then prints
-        if "Exiting due to" in log or "I give up" in log or "error(s) during elaboration" in log:
-            return "no-build"
-        # A make file or include missing from the copy is no kill either
-        if "No rule to make target" in log or re.search(r"\.mk:\d+: .*No such file", log):
-            return "no-build"
-        # Judge by verdict lines only, because make echoes recipes that hold the
-        # text of a FAIL message
-        verdicts = [line for line in log.splitlines() if line.startswith(("PASS ", "FAIL "))]
-        # A testbench whose C++ does not compile reports a build failure, which is no kill
-        if any(re.match(r"FAIL [^:]*: (Verilator |Icarus )?(build|compile)", line) for line in verdicts):
-            return "no-build"
-        if proc.returncode != 0 or any(line.startswith("FAIL " + test) for line in verdicts):
-            return "killed by " + test
-        if ("PASS " + test) not in verdicts:
-            return "no-verdict"
-    return "survived"
+            handle.write(proc.stdout + proc.stderr)
+        verdict, detail = judge(test, proc)
+        if verdict == "kill":
+            return "killed", "by %s: %s" % (test, detail[:120])
+        if verdict != "pass":
+            return verdict, "%s: %s" % (test, detail[:160])
+    return "survived", "%s passed" % row["test"]
+
+
+def read_waivers():
+    waivers = {}
+    path = os.path.join(HERE, "waivers.txt")
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, _, reason = line.strip().partition(" ")
+                    waivers[ident] = reason.strip()
+    return waivers
+
+
+def read_known(path):
+    """Survivors that dv/known_failures.txt lists as mutant_ID."""
+    listed = set()
+    if path and os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                name = line.split("#", 1)[0].strip().split(" ", 1)[0]
+                if name.startswith("mutant_"):
+                    listed.add(name[len("mutant_"):])
+    return listed
 
 
 def run(args):
@@ -278,30 +382,18 @@ def run(args):
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
     work = os.path.join(ROOT, args.build, "mutants")
     os.makedirs(work, exist_ok=True)
-    print("mutants: running %d of the table's rows" % len(rows), flush=True)
-    killed = 0
-    proved = 0
-    survivors = []
-    waived = set()
-    waiver_path = os.path.join(HERE, "waivers.txt")
-    if os.path.exists(waiver_path):
-        with open(waiver_path, encoding="utf-8") as handle:
-            waived = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
-    # Survivors listed as known failures are reported apart and do not fail the run
-    listed = set()
-    if args.known and os.path.exists(args.known):
-        with open(args.known, encoding="utf-8") as handle:
-            for line in handle:
-                name = line.split("#", 1)[0].strip().split(" ", 1)[0]
-                if name.startswith("mutant_"):
-                    listed.add(name[len("mutant_"):])
-    known_survivors = []
-    waived_survivors = []
-    known_rows = [row for row in rows if row["unit"] in units]
-    for row in rows:
-        if row["unit"] not in units:
-            print("  %s unknown unit %s" % (row["id"], row["unit"]))
-            survivors.append(row["id"])
+    print("mutants: running %d of the table's %d rows, %d at a time" % (
+        len(rows), len(read_table()), args.jobs), flush=True)
+
+    waivers = read_waivers()
+    listed = read_known(args.known)
+    problems = []
+    if len(waivers) > MAX_WAIVERS:
+        problems.append("%d waivers, at most %d are allowed" % (len(waivers), MAX_WAIVERS))
+    for ident, reason in sorted(waivers.items()):
+        if not reason:
+            problems.append("the waiver of %s gives no reason" % ident)
+
     # Share the compiler cache of the main build, so a copy recompiles only the
     # C++ that its mutated line changes
     if shutil.which("ccache"):
@@ -310,37 +402,42 @@ def run(args):
 
     def timed(row):
         start = time.monotonic()
-        verdict = run_one(row, work, args.timeout)
-        return row, verdict, time.monotonic() - start
+        if row["unit"] not in units:
+            result = ("error", "unknown unit %s" % row["unit"])
+        else:
+            result = run_one(row, work, args.timeout)
+        return row, result, time.monotonic() - start
 
+    tally = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(timed, row) for row in known_rows]
+        futures = [pool.submit(timed, row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, elapsed = future.result()
-            print("  %s %-12s %-24s:%-4s %-14s %-28s %5.0f s" % (
-                row["id"], row["unit"], row["file"], row["line"], row["operator"], verdict,
-                elapsed), flush=True)
-            if verdict.startswith("killed"):
-                killed += 1
-                if row["id"] in listed:
-                    print("    %s is listed as a known survivor but was killed: remove its line" % row["id"])
-            elif verdict == "proved equivalent":
-                proved += 1
-            elif verdict in ("no-build", "line-gone"):
-                print("    %s must leave the table: %s" % (row["id"], verdict))
-                survivors.append(row["id"])
-            elif row["id"] in waived:
-                waived_survivors.append(row["id"])
-            elif row["id"] in listed:
-                known_survivors.append(row["id"])
-            else:
-                survivors.append(row["id"])
-    print("mutants: %d killed, %d proved equivalent, %d waived, %d known survivors, %d other survivors" % (
-        killed, proved, len(waived_survivors), len(known_survivors), len(survivors)))
-    if known_survivors:
-        print("KNOWN mutants: %s survive and are listed as known failures" % " ".join(sorted(known_survivors)))
-    if survivors:
-        print("FAIL mutants: %s" % " ".join(survivors))
+            row, (result, detail), elapsed = future.result()
+            ident = row["id"]
+            if result == "survived" and ident in waivers:
+                result, detail = "waived", waivers[ident]
+            elif result == "survived" and ident in listed:
+                detail += ", listed as a known failure"
+            print("  %s %-9s %-26s %-17s %5.0f s  %s" % (
+                ident, row["unit"], row["file"], result, elapsed, detail), flush=True)
+            tally[result] = tally.get(result, 0) + 1
+            if result in ("killed", "proved equivalent") and (ident in waivers or ident in listed):
+                problems.append("%s is %s, so remove its waiver or known failure line" % (ident, result))
+            elif result == "survived" and ident not in listed:
+                problems.append("%s survives" % ident)
+            elif result == "no build":
+                problems.append("%s does not build, so it leaves the table" % ident)
+            elif result == "line gone":
+                problems.append("%s: its line is gone, so it leaves the table" % ident)
+            elif result == "error":
+                problems.append("%s: %s" % (ident, detail))
+
+    order = ["killed", "proved equivalent", "waived", "survived", "no build", "line gone", "error"]
+    print("mutants: " + ", ".join("%d %s" % (tally.get(name, 0), name) for name in order))
+    if problems:
+        for problem in problems:
+            print("  " + problem)
+        print("FAIL mutants: %d problems" % len(problems))
         return 1
     print("PASS mutants")
     return 0
@@ -350,12 +447,11 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
-    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--count", type=int, default=0,
+                             help="rows to draw; by default as many as bring the table to 30")
     draw_parser.add_argument("--seed", default="tiaki-trg")
     draw_parser.add_argument("--add", action="store_true")
     draw_parser.add_argument("--kind", choices=["control", "data"], default="")
-    draw_parser.add_argument("--left", type=int, default=0,
-                             help="rows that have left the table, so ids are not reused")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--build", default="build")
