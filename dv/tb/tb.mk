@@ -86,32 +86,40 @@ test-long: test-tb_upset_2M
 test-tb_upset_2M: $(BUILD)/model/upset_2M.stim
 	@$(call tb_run,tb_upset_2M,upset_2M,)
 
-# Icarus: the smoke case without checkers, with the helper as a VPI module
+# Icarus: the testbench without checkers, with the helper as a VPI module
 TB_IVL_DIR := $(BUILD)/tb/icarus
 
 $(TB_IVL_DIR)/tb_vpi.vpi: $(TB_C)
 	@mkdir -p $(TB_IVL_DIR)
 	@cd $(TB_IVL_DIR) && $(IVERILOG_VPI) -DTB_VPI_SYSTF $(abspath $(TB_C)) > vpi.log 2>&1 \
-		|| (cat vpi.log; echo "FAIL tb_smoke_icarus: VPI module build"; exit 1)
+		|| (cat vpi.log; echo "FAIL tb_icarus: VPI module build"; exit 1)
 
 $(TB_IVL_DIR)/tb.vvp: $(TB_SRC) $(TB_INC) $(TB_DIR)/tb_vpi.sft $(TB_RTL) $(TB_MACROS) rtl/tk_top.f
 	@mkdir -p $(TB_IVL_DIR)
 	@echo "tb: compiling the testbench in Icarus"
-	@$(IVERILOG) -g2012 -DTB_SYSTF -Irtl -I$(TB_DIR) -s tb -o $@ -f rtl/tk_top.f $(TB_MACROS) $(TB_DIR)/tb_vpi.sft \
+	@start=$$(date +%s); \
+	$(IVERILOG) -g2012 -DTB_SYSTF -Irtl -I$(TB_DIR) -s tb -o $@ -f rtl/tk_top.f $(TB_MACROS) $(TB_DIR)/tb_vpi.sft \
 		$(TB_SRC) > $(TB_IVL_DIR)/build.log 2>&1 \
-		|| (grep -m 30 error $(TB_IVL_DIR)/build.log; echo "FAIL tb_smoke_icarus: Icarus compile"; exit 1)
+		|| { grep -m 30 error $(TB_IVL_DIR)/build.log; echo "FAIL tb_icarus: Icarus compile"; exit 1; }; \
+	echo "tb: Icarus compile took $$(( $$(date +%s) - start )) s"
 
-# Start the Icarus case ahead of the others. Icarus takes about eight minutes to
-# compile the design and runs under 20 cycles per second, so it is the longest
-# test of the set.
-TESTS += tb_smoke_icarus
-TESTS_FIRST += tb_smoke_icarus
+# The short case runs in make test and the smoke case in make test-long. Icarus
+# runs the full block at 9 to 20 cycles per second, and its compile spends most
+# of its time on the constant functions of the configuration map.
+TB_IVL_CASES := short smoke
 
-test-tb_smoke_icarus: $(TB_IVL_DIR)/tb.vvp $(TB_IVL_DIR)/tb_vpi.vpi $(BUILD)/model/smoke.stim
-	@$(TB_RUN) tb_smoke_icarus $(VVP) -M $(TB_IVL_DIR) -m tb_vpi $(TB_IVL_DIR)/tb.vvp \
-		+name=tb_smoke_icarus +stim=$(BUILD)/model/smoke.stim +exp=$(BUILD)/model/smoke.exp
+TESTS += tb_short_icarus
+TESTS_FIRST += tb_short_icarus
+test-long: test-tb_smoke_icarus
 
-.PHONY: $(addprefix test-tb_,$(TB_CASES)) test-tb_smoke_icarus \
+$(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus): test-tb_%_icarus: $(TB_IVL_DIR)/tb.vvp \
+		$(TB_IVL_DIR)/tb_vpi.vpi $(BUILD)/model/%.stim
+	@start=$$(date +%s); \
+	$(TB_RUN) tb_$*_icarus $(VVP) -M $(TB_IVL_DIR) -m tb_vpi $(TB_IVL_DIR)/tb.vvp \
+		+name=tb_$*_icarus +stim=$(BUILD)/model/$*.stim +exp=$(BUILD)/model/$*.exp; rc=$$?; \
+	echo "tb: tb_$*_icarus ran for $$(( $$(date +%s) - start )) s"; exit $$rc
+
+.PHONY: $(addprefix test-tb_,$(TB_CASES)) $(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus) \
 	test-tb_global_reset test-tb_upset
 
 # Watchdog, local resets and safe mode
