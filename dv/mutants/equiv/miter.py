@@ -25,8 +25,8 @@ def find_row(ident):
 
 def read_spec(path):
     """Lines of KEY VALUE..., where a key may repeat."""
-    spec = {"files": [], "defines": [], "quiet": [], "after_reset": [], "resets": [], "ignore": [],
-            "engine": [], "depth": ["2"], "timeout": ["600"]}
+    spec = {"files": [], "defines": [], "parameters": [], "quiet": [], "after_reset": [],
+            "resets": [], "ignore": [], "engine": [], "depth": ["2"], "timeout": ["600"]}
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             line = line.split("#", 1)[0].strip()
@@ -35,7 +35,7 @@ def read_spec(path):
             key, _, value = line.partition(" ")
             if key not in spec and key != "top":
                 raise ValueError("%s: unknown key %s" % (path, key))
-            if key in ("files", "defines", "quiet", "after_reset", "resets"):
+            if key in ("files", "defines", "parameters", "quiet", "after_reset", "resets"):
                 spec[key].extend(value.split())
             elif key == "ignore":
                 spec[key].append(value.split())
@@ -47,12 +47,16 @@ def read_spec(path):
     return spec
 
 
-def apply_row(lines, old, new):
-    """Change the one line whose text is the row's old text, wherever it now is."""
-    matches = [number for number, text in enumerate(lines) if text.strip() == old]
-    if len(matches) != 1:
+def apply_row(lines, row):
+    """Change the row's line: the one line that holds its old text, or else the
+    line at its number if that line holds the text, as the mutant runner does."""
+    number, old, new = int(row[3]) - 1, row[6], row[7]
+    matches = [index for index, text in enumerate(lines) if text.strip() == old]
+    if len(matches) == 1:
+        number = matches[0]
+    elif number not in matches:
         return False
-    lines[matches[0]] = lines[matches[0]].replace(old, new)
+    lines[number] = lines[number].replace(old, new)
     return True
 
 
@@ -65,8 +69,9 @@ def run_yosys(script, log, cwd):
 def elaborate(spec, work, defines):
     """Elaborate and flatten the original unit once, for its ports and its state."""
     top = spec["top"][0]
-    script = "read_slang %s -Igold %s --top %s; prep -top %s; flatten; write_json design.json" % (
-        defines, " ".join("gold/" + name for name in spec["files"]), top, top)
+    overrides = " ".join("-G " + setting for setting in spec["parameters"])
+    script = "read_slang %s -Igold %s --top %s %s; prep -top %s; flatten; write_json design.json" % (
+        defines, " ".join("gold/" + name for name in spec["files"]), top, overrides, top)
     if not run_yosys(script, "design.log", work):
         raise RuntimeError("yosys could not elaborate %s, see %s/design.log" % (top, work))
     with open(os.path.join(work, "design.json"), encoding="utf-8") as handle:
@@ -185,8 +190,10 @@ def write_harness(spec, module, terms, path):
         for name, width in outputs:
             text.append("  wire %s%s_%s;" % (vector(width), side, name))
     text.append("")
+    settings = [setting.split("=", 1) for setting in spec["parameters"]]
+    overrides = " #(%s)" % ", ".join(".%s(%s)" % (name, value) for name, value in settings) if settings else ""
     for side, name in (("gold", top), ("gate", top + SUFFIX)):
-        text.append("  %s %s (" % (name, side))
+        text.append("  %s%s %s (" % (name, overrides, side))
         connections = ["      .%s(%s)" % (port, port) for port, _ in inputs]
         connections += ["      .%s(%s_%s)" % (port, side, port) for port, _ in outputs]
         text.append(",\n".join(connections))
@@ -215,7 +222,7 @@ def build(ident, work):
     if row is None:
         raise RuntimeError("no table row %s" % ident)
     spec = read_spec(os.path.join(HERE, ident + ".miter"))
-    path, old, new = row[2], row[6], row[7]
+    path = row[2]
     if os.path.basename(path) not in spec["files"]:
         raise RuntimeError("%s is not among the miter's files" % path)
 
@@ -249,8 +256,8 @@ def build(ident, work):
     rename = re.compile(r"\b(%s)\b" % "|".join(sorted(modules, key=len, reverse=True)))
     for name, text in sources.items():
         lines = text.split("\n")
-        if name == os.path.basename(path) and not apply_row(lines, old, new):
-            raise RuntimeError("the old text of %s is not on exactly one line of %s" % (ident, path))
+        if name == os.path.basename(path) and not apply_row(lines, row):
+            raise RuntimeError("the line of %s is gone from %s, or moved and not unique" % (ident, path))
         text = rename.sub(lambda match: match.group(1) + SUFFIX, "\n".join(lines))
         with open(os.path.join(work, "gate", "gate_" + name), "w", encoding="utf-8") as handle:
             handle.write(text)
