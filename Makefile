@@ -130,10 +130,14 @@ coverage-report:
 	$(PYTHON) dv/coverage/report.py --data $(COV_DATA) --out $(COV_DIR) \
 		--known dv/known_failures.txt $(COV_TESTS)
 
-# One-line RTL mutants of the units that have joined CI
+# One-line RTL mutants of the units that have joined CI. A row's test that runs
+# longer than MUTANT_TIMEOUT seconds is an error, and its proof gets twice that.
+MUTANT_TIMEOUT ?= 1800
+
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run --ci --build $(BUILD) --jobs $(JOBS) --known dv/known_failures.txt
+	$(PYTHON) dv/mutants/mutants.py run --ci --build $(BUILD) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+		--known dv/known_failures.txt
 
 # Continuous integration: the README's test command. Lint, elaboration and the
 # proofs run beside the tests, each into its own log. Coverage reads the runs

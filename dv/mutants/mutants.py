@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -283,6 +284,19 @@ def judge(test, proc):
     return "error", "make exit %d without a verdict" % proc.returncode
 
 
+def run_group(command, cwd, timeout, env=None):
+    """Run a command in its own process group, and stop the whole group on a time-out."""
+    proc = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                            stderr=subprocess.PIPE, text=True, start_new_session=True)
+    try:
+        stdout, stderr = proc.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        raise
+    return subprocess.CompletedProcess(command, proc.returncode, stdout, stderr)
+
+
 def equivalence_script(ident):
     for suffix in (".miter", ".eqy"):
         if os.path.exists(os.path.join(HERE, "equiv", ident + suffix)):
@@ -302,9 +316,8 @@ def run_one(row, work, timeout):
     if kind:
         tool = "miter.py" if kind == ".miter" else "prove.py"
         try:
-            proc = subprocess.run([sys.executable, os.path.join(HERE, "equiv", tool), row["id"]],
-                                  env=dict(os.environ, BUILD=work), capture_output=True, text=True,
-                                  timeout=2 * timeout, check=False)
+            proc = run_group([sys.executable, os.path.join(HERE, "equiv", tool), row["id"]], None,
+                             2 * timeout, env=dict(os.environ, BUILD=work))
         except subprocess.TimeoutExpired:
             return "error", "proof not decided within %d s" % (2 * timeout)
         os.makedirs(work, exist_ok=True)
@@ -332,9 +345,8 @@ def run_one(row, work, timeout):
     # Run each named test; the first one that kills the mutant ends the row
     for test in row["test"].split(","):
         try:
-            proc = subprocess.run(["make", "--no-print-directory", "test-" + test,
-                                   "BUILD=" + os.path.join(dest, "build")], cwd=dest,
-                                  capture_output=True, text=True, timeout=timeout, check=False)
+            proc = run_group(["make", "--no-print-directory", "test-" + test,
+                              "BUILD=" + os.path.join(dest, "build")], dest, timeout)
         except subprocess.TimeoutExpired:
             return "error", "%s: wall-clock time-out after %d s" % (test, timeout)
         with open(os.path.join(dest, "run-%s.log" % test), "w", encoding="utf-8") as handle:
@@ -380,6 +392,8 @@ def run(args):
     rows = [row for row in read_table() if not args.ci or row["unit"] in ci_units]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    # Start the proofs first, since they need no simulator build
+    rows.sort(key=lambda row: equivalence_script(row["id"]) is None)
     work = os.path.join(ROOT, args.build, "mutants")
     os.makedirs(work, exist_ok=True)
     print("mutants: running %d of the table's %d rows, %d at a time" % (
