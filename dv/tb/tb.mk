@@ -104,8 +104,9 @@ $(TB_IVL_DIR)/tb.vvp: $(TB_SRC) $(TB_INC) $(TB_DIR)/tb_vpi.sft $(TB_RTL) $(TB_MA
 	echo "tb: Icarus compile took $$(( $$(date +%s) - start )) s"
 
 # The short case runs in make test and the smoke case in make test-long. Icarus
-# runs the full block at 9 to 20 cycles per second, and its compile spends most
-# of its time on the constant functions of the configuration map.
+# runs the full block at 5 to 20 cycles per second, and its compile spends most
+# of its time on the constant functions of the configuration map and of the
+# SEC-DED masks.
 TB_IVL_CASES := short smoke
 
 TESTS += tb_short_icarus
