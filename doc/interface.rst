@@ -688,16 +688,23 @@ Health monitor
 ~~~~~~~~~~~~~~
 
 The monitor visits readout r at every cycle n with n mod 256 = r. The 256
-cycles between two visits of one readout form a sweep. The visit at cycle v
-folds in the readout's pulses of cycles v - 256 to v - 1 (a pulse is counted in
-the cycle of p). A window is HM_WINDOW sweeps. A sweep counter that starts at 0
-after reset ends a window at every sweep in which it reaches HM_WINDOW - 1 or
-more, and then restarts.
+cycles between two visits of one readout form a sweep, and sweep k covers the
+cycles with n div 256 = k. The visit at cycle v folds in the readout's pulses
+of cycles v - 256 to v - 1 (a pulse is counted in the cycle of p). A window is
+HM_WINDOW sweeps. A sweep counter that starts at 0 after reset ends a window at
+every sweep in which it reaches HM_WINDOW - 1 or more, and then restarts. Each
+sweep compares with the HM_WINDOW of the cycle just before it (n mod 256 =
+255), so every visit of a sweep agrees on whether the sweep ends a window. A
+commit that changes HM_WINDOW therefore takes effect from the first sweep that
+starts after the new value is in the active set. Sweep 0 after a reset uses the
+HM_WINDOW of the last reset cycle.
 
 At each visit, with cnt the window count after adding the new pulses:
 
 - if cnt >= HOT_ON the readout becomes hot
-- at the last visit of a window: hot clears if cnt < HOT_OFF; dead sets if cnt < DEAD_ON, else clears if cnt >= DEAD_OFF; the window count is kept as the last count and restarts at 0
+- at the last visit of a complete window: hot clears if cnt < HOT_OFF; dead sets if cnt < DEAD_ON, else clears if cnt >= DEAD_OFF
+- at the last visit of an incomplete window, hot and dead keep their values
+- at the last visit of every window, the window count is kept as the last count and restarts at 0, and the next window is complete
 - the high time grows by 256 if the readout's level was high in every cycle since the last visit, and is 0 otherwise; stuck is set while the high time is at least HM_STUCK
 
 So a readout whose count reaches exactly HOT_ON is hot. The staged auto-mask
@@ -714,15 +721,67 @@ cleared at its next visit.
 
 The results of a visit at cycle v (flags, staged bit, HM_STATUS count and log
 entry) take effect at cycle v + 3. The visit uses the override and HM_CTRL of
-cycle v and the thresholds and HM_STUCK of cycle v + 2. After a reset of the
-monitor that ends at cycle s, pulses count from s, the first visit is at
-s + 1, counts and high times start at 0, the sweep in which s falls is sweep 0,
-and the first visit never counts as a high sweep. HM_STATUS reads wait until
-cycle s + 259. The high time saturates at 0xFFFF00 and the pre-counters at 255
-pulses per sweep. ``mask_request`` is raised at the end of a sweep in which the
-staged and active masks differ, and the copy step of the commit sequence clears
-it. A local reset of the monitor keeps the active and staged masks, and clears
-the request, the log and its dropped count.
+cycle v and the thresholds and HM_STUCK of cycle v + 2. The high time
+saturates at 0xFFFF00 and the pre-counters at 255 pulses per sweep.
+``mask_request`` is raised at the end of a sweep in which the staged and active
+masks differ, and the copy step of the commit sequence clears it.
+
+Monitor resets
+^^^^^^^^^^^^^^
+
+After a reset of the monitor that ends at cycle s (the first cycle out of
+reset), pulses count from s, the first visit is at s + 1, and the sweep in
+which s falls is sweep 0. A visit at cycle v has no effect if any of the cycles
+v - 1 to v + 2 is a reset cycle, and HM_STATUS reads wait until cycle s + 259.
+The first visit of a readout after a reset is the one in cycles s + 1 to
+s + 256.
+
+After the global reset, flags, counts, last counts and high times start at 0,
+the first visit never counts as a high sweep, and both masks are clear.
+
+A local reset of the monitor clears the sweep pointer (it is reloaded from the
+time base), the sweep counter, the pre-counters, the visit pipeline, an
+outstanding HM_STATUS read and ``mask_request``. It keeps everything that the
+auto-mask rests on, so no staged bit changes because of the reset:
+
+- the hot, dead and stuck flags, and the staged and active auto-masks
+- the last count and the high time of every readout in the rate memory
+- the mask log, its entries and its dropped count
+
+At the first visit of a readout after a local reset, with v its cycle, the
+window count restarts with the pulses of cycles s to v - 1 and the window is
+marked incomplete. The high time is kept unchanged if the readout's level was
+high in every cycle from s to v - 1, and is 0 otherwise. A reset's pulses and a
+lost visit can therefore neither set dead nor clear hot, and a stuck readout
+stays stuck. The staged bit of a masked readout stays set, and the request that
+the reset cleared is raised again at the next sweep end if the staged and
+active masks still differ. If the local reset starts before cycle g + 259,
+with g the first cycle after the global reset, its first visits take the rate
+words as after the global reset.
+
+Upset protection
+^^^^^^^^^^^^^^^^
+
+The sweep pointer, the sweep counter, the pre-counters and level trackers, the
+flags, the staged and active masks, the request and every stage of the visit
+pipeline are triplicated, and a single upset in them is corrected by the vote.
+Each readout has three words in the rate memory, each SEC-DED protected: the
+window count with its incomplete mark, the last count, and the high time. A
+visit corrects a single-bit error and writes the word back corrected. A visit
+that reads an uncorrectable word changes no flag through it, raises no fault
+and logs nothing:
+
+==========  ====================================================================
+Word        Use at a visit that finds it uncorrectable
+==========  ====================================================================
+Count       the count restarts with the visit's pulses and the window is marked incomplete
+Last count  taken as 0
+High time   taken as 0xFFFF sweeps if the readout is stuck and 0 otherwise, then steps as usual
+==========  ====================================================================
+
+An HM_STATUS read of an uncorrectable last count returns its bits as read. The
+first visits after the global reset ignore the words, because the memory is
+not reset.
 
 Watchdog and faults
 ~~~~~~~~~~~~~~~~~~~
@@ -795,7 +854,7 @@ ID   Unit         What a local reset clears
 ===  ===========  =============================================================
 0    COND         Synchronizers, filters, merge and step ring; every tile reads unavailable until it settles
 1    LINK         All 16 receivers and their counters; every tower reads unknown until it settles
-2    HEALTH       Classification, pre-counters, the log and the sweep pointer; the active auto-mask is kept
+2    HEALTH       Sweep pointer, sweep counter, pre-counters, visit pipeline and mask request; the flags, masks, rate memory and mask log are kept (see Monitor resets)
 3    COINC        Delay lines, stretchers and an illegal window control; an open window closes on time, and every tower and tile reads unknown until it settles
 4    SPIKE        Spike queue and tick sequencer; ticks carry NEURAL_HELD until it settles
 5    L1           Membranes and layer-1 control with its tick sequencer; ticks carry NEURAL_HELD until it settles
@@ -839,10 +898,20 @@ Cause  Name            Raised by
 =====  ==============  =======================================================
 
 The block enters safe mode on WD_LIMIT local resets within one WD_WINDOW period
-(a free-running timer of that many cycles, WD_LIMIT 0 disables this), on a
-CFG_ECC fault or on a CFG_CRC fault. A reset is counted in the period that
-contains the cycle before its first reset cycle, and the count restarts after
-each safe-mode request. SAFE_MODE is logged when safe mode is entered. Safe mode loads the built-in set, which is
+(WD_LIMIT 0 disables this), on a CFG_ECC fault or on a CFG_CRC fault. A reset
+is counted in the period that contains the cycle before its first reset cycle,
+and the count restarts after each safe-mode request.
+
+The periods come from a free-running timer t. It reads 0 in the first cycle
+after the global reset (ELAPSED = 0), and with W(n) the WD_WINDOW that the
+active set holds in cycle n, it steps as t(n + 1) = 0 if t(n) + 1 >= W(n), and
+t(n + 1) = t(n) + 1 otherwise. A period starts in every cycle with t = 0. While
+WD_WINDOW stays at W, periods therefore start at every cycle with ELAPSED mod W
+= 0. A value written into the active set in cycle c is used from cycle c + 1,
+as for WD_TIMEOUT. A new value of at most t(c + 1) + 1 ends the running period
+at cycle c + 1, and the next one starts at c + 2. A larger value lets the
+running period go on to the new length. WD_WINDOW 0 or 1 starts a period in every
+cycle. Local resets, safe mode and commits never restart the timer. SAFE_MODE is logged when safe mode is entered. Safe mode loads the built-in set, which is
 the reset value of every field except the ground overrides, which keep their
 active values. Only a host commit that passes its check leaves safe mode.
 
@@ -957,13 +1026,13 @@ Fault log and mask log
 Offset   Name              Acc   Content
 =======  ================  ====  ========================================================
 0x0500   FAULT_STATUS      RO    [5:0] entries held, [31:16] dropped faults
-0x0504   FAULT_HEAD        RO    Oldest entry: [3:0] unit, [11:8] cause, [31] valid
+0x0504   FAULT_HEAD        RO    Oldest entry: [3:0] unit, [11:8] cause, [30] uncorrectable, [31] valid
 0x0508   FAULT_TIME_LO     RO    Oldest entry time tag [31:0]
 0x050C   FAULT_TIME_HI     RO    Oldest entry time tag [47:32]
 0x0510   FAULT_POP         WO    Any write removes the oldest entry
 0x0514   WD_RESETS         RO    [15:0] local resets issued
 0x0600   MASKLOG_STATUS    RO    [5:0] entries held, [31:16] dropped entries
-0x0604   MASKLOG_HEAD      RO    Oldest entry: [7:0] readout, [8] new staged bit, [9] hot, [10] dead, [11] stuck, [31] valid
+0x0604   MASKLOG_HEAD      RO    Oldest entry: [7:0] readout, [8] new staged bit, [9] hot, [10] dead, [11] stuck, [30] uncorrectable, [31] valid
 0x0608   MASKLOG_TIME_LO   RO    Oldest entry time tag [31:0]
 0x060C   MASKLOG_TIME_HI   RO    Oldest entry time tag [47:32]
 0x0610   MASKLOG_POP       WO    Any write removes the oldest entry
@@ -972,6 +1041,14 @@ Offset   Name              Acc   Content
 With the fault log empty, FAULT_HEAD, FAULT_TIME_LO and FAULT_TIME_HI read zero.
 The mask log holds 32 entries and behaves as the fault log, and its head
 registers likewise read zero while it is empty.
+
+Every entry of both logs is stored with SEC-DED check bits over its time tag
+and its other fields, and the head registers read the decoded entry. An entry
+with a single-bit error reads corrected, with bit 30 of its head register
+clear. An entry with an uncorrectable error reads with bit 30 set, and its
+other fields then hold the stored bits without correction. Neither case raises
+a fault or changes a count, and a pop removes the entry as usual. The log
+pointers and levels are triplicated.
 
 Neural weights
 ~~~~~~~~~~~~~~
