@@ -34,7 +34,9 @@ module tk_fault_mgr (
     output [5:0] fault_level_o,
     output [`TK_SMALL_CNT_W-1:0] fault_overflow_o,
     output [`TK_SMALL_CNT_W-1:0] reset_count_o,
-    output fault_irq_o
+    output fault_uncorr_o,
+    output fault_irq_o,
+    output tmr_mismatch_o
 );
 
   localparam NU = `TK_N_UNITS;
@@ -80,7 +82,7 @@ module tk_fault_mgr (
 
   // Watchdog per unit
   wire [NU-1:0] timeout;
-  wire [NU-1:0] unused_watch_mismatch;
+  wire [NU-1:0] watch_mismatch;
 
   genvar u;
   generate
@@ -93,7 +95,7 @@ module tk_fault_mgr (
           .timeout_o    (timeout[u]),
           .unit_rst_o   (unit_rst_o[u]),
           .unit_settle_o(unit_settle_o[u]),
-          .mismatch_o   (unused_watch_mismatch[u])
+          .mismatch_o   (watch_mismatch[u])
       );
     end
   endgenerate
@@ -111,7 +113,7 @@ module tk_fault_mgr (
   wire [CNT_W-1:0] drop_count = state_q[ST_DROPS+:CNT_W];
   wire safe_request = state_q[ST_REQUEST];
   wire [SERVE_W-1:0] serve_q;
-  wire [1:0] unused_state_mismatch;
+  wire [1:0] state_mismatch;
 
   // Return a >= b through a log-depth tree
   function automatic at_least(input [31:0] a, input [31:0] b);
@@ -296,7 +298,7 @@ module tk_fault_mgr (
       .load_i    (1'b1),
       .d_i       ({cause_next, unit_next, serve_next, grant_next}),
       .q_o       (serve_q),
-      .mismatch_o(unused_state_mismatch[0])
+      .mismatch_o(state_mismatch[0])
   );
 
   // Fault log
@@ -304,23 +306,28 @@ module tk_fault_mgr (
   wire log_empty;
   wire [LEVEL_W-1:0] log_level;
   wire [ENTRY_W-1:0] log_head;
+  wire log_corrected;
+  wire log_uncorr;
+  wire log_mismatch;
   wire log_pop = pop_i && !log_empty;
   wire log_push = serve && (!log_full || log_pop);
 
-  tk_fifo #(
-      .WIDTH   (ENTRY_W),
-      .DEPTH   (DEPTH),
-      .TMR_PTRS(1)
+  tk_log_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(DEPTH)
   ) u_log (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (log_push),
-      .push_data_i({time_tag_i, serve_cause, serve_unit}),
-      .full_o     (log_full),
-      .pop_i      (log_pop),
-      .pop_data_o (log_head),
-      .empty_o    (log_empty),
-      .level_o    (log_level)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push_i         (log_push),
+      .push_data_i    ({time_tag_i, serve_cause, serve_unit}),
+      .full_o         (log_full),
+      .pop_i          (log_pop),
+      .pop_data_o     (log_head),
+      .pop_corrected_o(log_corrected),
+      .pop_uncorr_o   (log_uncorr),
+      .empty_o        (log_empty),
+      .level_o        (log_level),
+      .mismatch_o     (log_mismatch)
   );
 
   // Count the timeouts of this cycle
@@ -350,7 +357,7 @@ module tk_fault_mgr (
   localparam UP_W = 2 * (HIGH_W + 1);
 
   wire [UP_W-1:0] up_q;
-  wire unused_up_mismatch;
+  wire up_mismatch;
   wire [HIGH_W-1:0] drop_high_up = up_q[0+:HIGH_W];
   wire drop_carry_q = up_q[HIGH_W];
   wire [HIGH_W-1:0] resets_high_up = up_q[HIGH_W+1+:HIGH_W];
@@ -401,13 +408,13 @@ module tk_fault_mgr (
       .load_i    (1'b1),
       .d_i       ({resets_carry, resets_high_up_next, drop_carry, drop_high_up_next}),
       .q_o       (up_q),
-      .mismatch_o(unused_up_mismatch)
+      .mismatch_o(up_mismatch)
   );
 
   // Free-running window timer; a new period starts when it reads zero. The timer
   // plus one waits in its own register, so the wrap compare starts at a flop.
   wire [WIN_W-1:0] timer_up_q;
-  wire unused_timer_mismatch;
+  wire timer_mismatch;
   wire timer_wrap = at_least(
       {{(32 - WIN_W) {1'b0}}, timer_up_q}, {{(32 - WIN_W) {1'b0}}, cfg_window_i}
   );
@@ -426,7 +433,7 @@ module tk_fault_mgr (
       .load_i    (1'b1),
       .d_i       (timer_up_next),
       .q_o       (timer_up_q),
-      .mismatch_o(unused_timer_mismatch)
+      .mismatch_o(timer_mismatch)
   );
 
   wire period_start = window_timer == {WIN_W{1'b0}};
@@ -452,7 +459,7 @@ module tk_fault_mgr (
         request_next, drop_next, resets_next, safe_count_next, timer_next, safe_mode_i, pending_next
       }),
       .q_o(state_q),
-      .mismatch_o(unused_state_mismatch[1])
+      .mismatch_o(state_mismatch[1])
   );
 
   assign safe_request_o = safe_request;
@@ -464,6 +471,21 @@ module tk_fault_mgr (
   assign fault_cause_o = log_head[UNIT_W+:CAUSE_W];
   assign fault_time_o = log_head[UNIT_W+CAUSE_W+:TAG_W];
   assign fault_level_o = log_level;
+  assign fault_uncorr_o = log_uncorr;
   assign fault_irq_o = irq_enable_i && !log_empty;
+
+  // Flag every corrected triplet or log entry a cycle later
+  reg mismatch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mismatch_reg <= 1'b0;
+    end else begin
+      mismatch_reg <= |watch_mismatch || |state_mismatch || up_mismatch || timer_mismatch ||
+          log_mismatch || log_corrected || log_uncorr;
+    end
+  end
+
+  assign tmr_mismatch_o = mismatch_reg;
 
 endmodule

@@ -25,6 +25,7 @@ rtl/tk_fifo.v
 rtl/tk_health_mon.v
 rtl/tk_input_cond.v
 rtl/tk_link_rx.v
+rtl/tk_log_fifo.v
 rtl/tk_neuron_bank.v
 rtl/tk_neuron_core.v
 rtl/tk_neuron_l1.v

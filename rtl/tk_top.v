@@ -604,7 +604,9 @@ module tk_top #(
       .heartbeat_o   (heartbeat[`TK_UNIT_EVT_OUT])
   );
 
-  // Watchdog and fault manager
+  // Watchdog and fault manager. Its uncorrectable-entry and mismatch flags have no reader yet.
+  wire [1:0] unused_fault_flags;
+
   tk_fault_mgr u_fault_mgr (
       .clk               (clk),
       .rst_n             (rst_sync_n),
@@ -632,7 +634,9 @@ module tk_top #(
       .fault_level_o     (fault_level),
       .fault_overflow_o  (fault_overflow),
       .reset_count_o     (wd_reset_count),
-      .fault_irq_o       (fault_irq_o)
+      .fault_uncorr_o    (unused_fault_flags[0]),
+      .fault_irq_o       (fault_irq_o),
+      .tmr_mismatch_o    (unused_fault_flags[1])
   );
 
   // Configuration and APB slave

@@ -43,6 +43,8 @@ module tk_fault_mgr_tb;
   wire [15:0] fault_overflow;
   wire [15:0] reset_count;
   wire fault_irq;
+  wire fault_uncorr;
+  wire tmr_mismatch;
 
   tk_fault_mgr u_dut (
       .clk             (clk),
@@ -71,7 +73,9 @@ module tk_fault_mgr_tb;
       .fault_level_o   (fault_level),
       .fault_overflow_o(fault_overflow),
       .reset_count_o   (reset_count),
-      .fault_irq_o     (fault_irq)
+      .fault_uncorr_o  (fault_uncorr),
+      .fault_irq_o     (fault_irq),
+      .tmr_mismatch_o  (tmr_mismatch)
   );
 
   initial begin
@@ -84,6 +88,7 @@ module tk_fault_mgr_tb;
     int unit;
     int cause;
     longint tag;
+    bit bad;
   } entry_t;
 
   int m_mode[NU];
@@ -110,6 +115,8 @@ module tk_fault_mgr_tb;
   int fault_permille;
   int entries_checked;
   int upsets_done;
+  int mismatch_edges;
+  bit mismatch_last;
   longint all_faults_at = -1;
 
   function automatic int timeout_of(int u);
@@ -141,6 +148,7 @@ module tk_fault_mgr_tb;
   function automatic entry_t source_entry(int s);
     entry_t e;
     e.tag = longint'(time_tag);
+    e.bad = 0;
     if (s < NU) begin
       e.unit  = s;
       e.cause = 1;
@@ -266,7 +274,10 @@ module tk_fault_mgr_tb;
     if (fault_valid !== (m_log.size() > 0)) fail("fault_valid disagrees with the model");
     if (fault_irq !== (irq_enable && m_log.size() > 0))
       fail($sformatf("fault_irq %b, model %b", fault_irq, irq_enable && m_log.size() > 0));
-    if (m_log.size() > 0) begin
+    if (m_log.size() > 0 && fault_uncorr !== m_log[0].bad)
+      fail($sformatf("fault_uncorr %b, model %b", fault_uncorr, m_log[0].bad));
+    if (m_log.size() == 0 && fault_uncorr) fail("fault_uncorr with the log empty");
+    if (m_log.size() > 0 && !m_log[0].bad) begin
       if (int'(fault_unit) != m_log[0].unit || int'(fault_cause) != m_log[0].cause ||
           fault_time !== 48'(m_log[0].tag))
         fail($sformatf(
@@ -322,6 +333,8 @@ module tk_fault_mgr_tb;
     pop = ($urandom % 1000) < pop_permille;
     #1;
     check_outputs();
+    if (tmr_mismatch && !mismatch_last) mismatch_edges++;
+    mismatch_last = tmr_mismatch;
   endtask
 
   task automatic run(int n);
@@ -370,6 +383,34 @@ module tk_fault_mgr_tb;
       endcase
     end
     upsets_done++;
+  endtask
+
+  // Silence unit u until its local reset starts, then let it beat again through the settle
+  task automatic force_reset(int u);
+    silent[u] = 1;
+    while (!unit_rst[u]) step();
+    $display("  unit %0d reset at timer %0d", u, m_timer);
+    silent[u] = 0;
+    run(RESET_CYCLES + SETTLE_CYCLES + 2);
+  endtask
+
+  task automatic run_to_timer(int value);
+    while (m_timer != value) step();
+  endtask
+
+  // Flip bits of the stored code of log entry k from the head
+  task automatic flip_entry(int k, int flips);
+    int index;
+    int b0;
+    int b1;
+    index = (int'(u_dut.u_log.rd_ptr) + k) % DEPTH;
+    b0 = $urandom % $bits(u_dut.u_log.mem[0]);
+    b1 = (b0 + 1 + ($urandom % ($bits(u_dut.u_log.mem[0]) - 1))) % $bits(u_dut.u_log.mem[0]);
+    u_dut.u_log.mem[index][b0] = ~u_dut.u_log.mem[index][b0];
+    if (flips > 1) begin
+      u_dut.u_log.mem[index][b1] = ~u_dut.u_log.mem[index][b1];
+      m_log[k].bad = 1;
+    end
   endtask
 
   int seed;
@@ -574,6 +615,95 @@ module tk_fault_mgr_tb;
       if (($urandom % 20) == 0) cfg_limit = 4'($urandom % 5);
       if (($urandom % 2) == 0) upset();
       run(100 + ($urandom % 400));
+    end
+
+    if (mismatch_edges != upsets_done)
+      fail($sformatf("%0d mismatch pulses for %0d upsets", mismatch_edges, upsets_done));
+    else $display("  ok: one mismatch pulse for each of %0d upsets", upsets_done);
+
+    $display("phase 6b: a lowered WD_WINDOW ends the period between two resets");
+    pop_permille = 1000;
+    fault_permille = 0;
+    irq_enable = 1'b1;
+    safe_mode = 1'b0;
+    cfg_limit = 4'd0;
+    for (int u = 0; u < NU; u++) silent[u] = 0;
+    run(400);
+    cfg_window = 24'd3000;
+    run_to_timer(0);
+    cfg_limit = 4'd2;
+    begin
+      bit request_seen;
+      request_seen = 0;
+      force_reset(2);
+      run_to_timer(1500);
+      cfg_window = 24'd1000;
+      step();
+      if (m_timer != 0) fail($sformatf("model timer %0d after the lowered window", m_timer));
+      for (int k = 0; k < 300; k++) begin
+        step();
+        if (safe_request) request_seen = 1;
+      end
+      force_reset(4);
+      run(5);
+      if (safe_request || request_seen || m_request) fail("safe request across a shortened period");
+      else $display("  ok: resets on both sides of the new boundary, no safe request");
+
+      $display("phase 6c: a raised WD_WINDOW lengthens the period around two resets");
+      run_to_timer(0);
+      request_seen = 0;
+      force_reset(2);
+      run_to_timer(800);
+      cfg_window = 24'd4000;
+      run_to_timer(1200);
+      silent[4] = 1;
+      while (!unit_rst[4]) begin
+        step();
+        if (safe_request) request_seen = 1;
+      end
+      silent[4] = 0;
+      for (int k = 0; k < 20; k++) begin
+        step();
+        if (safe_request) request_seen = 1;
+      end
+      if (!request_seen) fail("no safe request from two resets in a lengthened period");
+      else $display("  ok: two resets in the lengthened period request safe mode");
+      run(RESET_CYCLES + SETTLE_CYCLES + 2);
+    end
+
+    $display("phase 6d: upsets of stored log entries");
+    cfg_limit = 4'd0;
+    pop_permille = 0;
+    fault_permille = 20;
+    run(200);
+    fault_permille = 0;
+    run(20);
+    if (m_log.size() < 4) fail($sformatf("only %0d log entries for the upset case", m_log.size()));
+    begin
+      int edges_before;
+      edges_before = mismatch_edges;
+      flip_entry(0, 1);
+      run(3);
+      if (fault_uncorr) fail("a single flip made the head uncorrectable");
+      flip_entry(2, 2);
+      pop_permille = 1000;
+      run(1);
+      pop_permille = 0;
+      run(3);
+      pop_permille = 1000;
+      run(1);
+      pop_permille = 0;
+      run(3);
+      if (!fault_uncorr) fail("a double flip was not reported at the head");
+      else $display("  ok: corrected head read exactly, uncorrectable entry reported");
+      pop_permille = 1000;
+      run(1);
+      pop_permille = 0;
+      run(3);
+      if (mismatch_edges - edges_before != 2)
+        fail($sformatf("%0d mismatch pulses for two corrupted entries", mismatch_edges - edges_before));
+      pop_permille = 1000;
+      run(60);
     end
 
     $display("phase 7: global reset in mid-traffic");

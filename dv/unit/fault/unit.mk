@@ -9,9 +9,11 @@ TESTS += $(FAULT_TESTS)
 FAULT_SEED_fault_mgr := 1
 FAULT_SEED_fault_mgr_random := 20071
 
-FAULT_RTL := rtl/tk_fault_mgr.v rtl/tk_fault_watch.v rtl/tk_tmr_reg.v rtl/tk_fifo.v
+FAULT_RTL := rtl/tk_fault_mgr.v rtl/tk_fault_watch.v rtl/tk_tmr_reg.v rtl/tk_log_fifo.v \
+	rtl/tk_secded_enc.v rtl/tk_secded_dec.v
 FAULT_TB := dv/unit/fault/tk_fault_mgr_tb.sv dv/checkers/tk_fault_mgr_chk.sv \
-	dv/checkers/tk_tmr_reg_chk.sv dv/checkers/tk_fifo_chk.sv dv/checkers/tk_fault_watch_chk.sv
+	dv/checkers/tk_tmr_reg_chk.sv dv/checkers/tk_fifo_chk.sv dv/checkers/tk_log_fifo_chk.sv \
+	dv/checkers/tk_fault_watch_chk.sv
 
 # Start from random flop and memory contents, so nothing relies on initial values
 $(BUILD)/fault/tb/Vtb_fault: $(FAULT_RTL) $(FAULT_TB) rtl/tk_defs.vh

@@ -1,0 +1,113 @@
+// Log FIFO with SEC-DED entries
+
+module tk_log_fifo #(
+    parameter WIDTH = 56,
+    parameter DEPTH = 32
+) (
+    input clk,
+    input rst_n,
+    input push_i,
+    input [WIDTH-1:0] push_data_i,
+    output full_o,
+    input pop_i,
+    output [WIDTH-1:0] pop_data_o,
+    output pop_corrected_o,
+    output pop_uncorr_o,
+    output empty_o,
+    output [$clog2(DEPTH+1)-1:0] level_o,
+    output mismatch_o
+);
+
+  `include "tk_secded_width.vh"
+
+  localparam PTR_W = $clog2(DEPTH);
+  localparam LEVEL_W = $clog2(DEPTH + 1);
+  localparam CODE_W = WIDTH + tk_secded_chk_w(WIDTH);
+  localparam STATE_W = 2 * PTR_W + LEVEL_W;
+
+  generate
+    if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_bad_depth
+      $error("tk_log_fifo needs a power-of-two DEPTH of at least 2");
+    end
+  endgenerate
+
+  // Pointers and level in one triplet
+  wire [STATE_W-1:0] state_q;
+  wire [PTR_W-1:0] wr_ptr = state_q[0+:PTR_W];
+  wire [PTR_W-1:0] rd_ptr = state_q[PTR_W+:PTR_W];
+  wire [LEVEL_W-1:0] level = state_q[2*PTR_W+:LEVEL_W];
+  reg [LEVEL_W-1:0] level_next;
+  wire do_push;
+  wire do_pop;
+
+  // Accept a push when full only beside a pop
+  assign empty_o = level == {LEVEL_W{1'b0}};
+  assign full_o  = level[LEVEL_W-1];
+  assign do_pop  = pop_i & ~empty_o;
+  assign do_push = push_i & (~full_o | do_pop);
+
+  always @(*) begin
+    level_next = level;
+    if (do_push && !do_pop) begin
+      level_next = level + 1'b1;
+    end else if (do_pop && !do_push) begin
+      level_next = level - 1'b1;
+    end
+  end
+
+  wire [PTR_W-1:0] wr_ptr_next = do_push ? wr_ptr + 1'b1 : wr_ptr;
+  wire [PTR_W-1:0] rd_ptr_next = do_pop ? rd_ptr + 1'b1 : rd_ptr;
+
+  tk_tmr_reg #(
+      .WIDTH(STATE_W)
+  ) u_state (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({level_next, rd_ptr_next, wr_ptr_next}),
+      .q_o       (state_q),
+      .mismatch_o(mismatch_o)
+  );
+
+  // Encode on the way in
+  wire [CODE_W-1:0] push_code;
+
+  tk_secded_enc #(
+      .DATA_W(WIDTH)
+  ) u_enc (
+      .data_i(push_data_i),
+      .code_o(push_code)
+  );
+
+  // Write storage, which is not reset
+  reg [CODE_W-1:0] mem[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (do_push) begin
+      mem[wr_ptr] <= push_code;
+    end
+  end
+
+  // Decode the head
+  wire head_single;
+  wire head_double;
+
+  wire [CODE_W-1:0] head_code = mem[rd_ptr];
+  wire [WIDTH-1:0] head_corrected;
+
+  tk_secded_dec #(
+      .DATA_W(WIDTH)
+  ) u_dec (
+      .code_i      (head_code),
+      .data_o      (head_corrected),
+      .single_err_o(head_single),
+      .double_err_o(head_double)
+  );
+
+  // Show an uncorrectable entry as stored, because a double error can name a wrong bit
+  assign pop_data_o = head_double ? head_code[WIDTH-1:0] : head_corrected;
+  assign pop_corrected_o = !empty_o && head_single;
+  assign pop_uncorr_o = !empty_o && head_double;
+  assign level_o = level;
+
+endmodule
