@@ -53,8 +53,8 @@ SYN_SDC ?= syn/tk_top.sdc
 IHP_SLOW_LIB := $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 IHP_TECH_LEF := $(IHP_STDCELL)/lef/sg13g2_tech.lef
 SRAM_SLOW_LIBS := $(foreach m,$(SRAM_MACROS),$(IHP_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
-# 80 weight memories, the shadow set and the two halves of the rate memory
-SYN_MACRO_COUNTS := RM_IHPSG13_1P_64x64_c2_bm_bist:80,RM_IHPSG13_1P_512x64_c2_bm_bist:1,RM_IHPSG13_2P_256x32_c2_bm_bist:2
+# 80 weight memories, the shadow set and the three coded words of the rate memory
+SYN_MACRO_COUNTS := RM_IHPSG13_1P_64x64_c2_bm_bist:80,RM_IHPSG13_1P_512x64_c2_bm_bist:1,RM_IHPSG13_2P_256x32_c2_bm_bist:3
 
 .PHONY: synth
 
