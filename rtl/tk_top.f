@@ -23,6 +23,9 @@ rtl/tk_fault_mgr.v
 rtl/tk_fault_watch.v
 rtl/tk_fifo.v
 rtl/tk_health_mon.v
+rtl/tk_health_ro.v
+rtl/tk_health_rate.v
+rtl/tk_health_log.v
 rtl/tk_input_cond.v
 rtl/tk_link_rx.v
 rtl/tk_log_fifo.v

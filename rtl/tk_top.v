@@ -312,7 +312,9 @@ module tk_top #(
   // slipped out of step makes the watchdog reset the whole group.
   assign heartbeat[`TK_UNIT_LINK] = &link_heartbeat;
 
-  // Channel health monitor
+  // Channel health monitor. Its uncorrectable-entry and mismatch flags have no reader yet.
+  wire [1:0] unused_health_flags;
+
   tk_health_mon #(
       .N_TILES(N_TILES)
   ) u_health_mon (
@@ -350,7 +352,9 @@ module tk_top #(
       .masklog_time_o    (masklog_time),
       .masklog_level_o   (masklog_level),
       .masklog_overflow_o(masklog_overflow),
-      .heartbeat_o       (heartbeat[`TK_UNIT_HEALTH])
+      .masklog_uncorr_o  (unused_health_flags[0]),
+      .heartbeat_o       (heartbeat[`TK_UNIT_HEALTH]),
+      .tmr_mismatch_o    (unused_health_flags[1])
   );
 
   // Alignment and coincidence

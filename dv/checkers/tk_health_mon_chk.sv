@@ -26,6 +26,7 @@ module tk_health_mon_chk #(
     input class_valid_reg,
     input [7:0] class_idx_reg,
     input [`TK_OVR_W-1:0] class_override_reg,
+    input masklog_pop_i,
     input masklog_valid_o,
     input [5:0] masklog_level_o,
     input heartbeat_o,
@@ -114,6 +115,17 @@ module tk_health_mon_chk #(
   assert property (@(posedge clk) rst_n && !local_rst_i |-> masklog_valid_o == (masklog_level_o != 0))
   else $error("%m: masklog_valid_o disagrees with the level");
 
+  // Keep the staged mask and every unread log entry through a local reset
+  a_reset_keeps_staged :
+  assert property (@(posedge clk) rst_n && local_rst_i |=> staged_reg == $past(staged_reg))
+  else $error("%m: a local reset changed a staged bit");
+
+  a_reset_keeps_log :
+  assert property (@(posedge clk) rst_n && local_rst_i && !masklog_pop_i |=> masklog_level_o >= $past(
+      masklog_level_o
+  ))
+  else $error("%m: a local reset lost mask-log entries");
+
   // Beat at least every 64 cycles outside reset while the sweep is in step
   int beat_gap;
   always @(posedge clk) begin
@@ -153,6 +165,7 @@ bind tk_health_mon tk_health_mon_chk #(
     .class_valid_reg   (class_valid_reg),
     .class_idx_reg     (class_idx_reg),
     .class_override_reg(class_override_reg),
+    .masklog_pop_i     (masklog_pop_i),
     .masklog_valid_o   (masklog_valid_o),
     .masklog_level_o   (masklog_level_o),
     .heartbeat_o       (heartbeat_o),

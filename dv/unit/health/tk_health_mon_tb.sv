@@ -64,7 +64,9 @@ module tk_health_mon_tb;
   wire [47:0] masklog_time;
   wire [5:0] masklog_level;
   wire [15:0] masklog_overflow;
+  wire masklog_uncorr;
   wire heartbeat;
+  wire tmr_mismatch;
 
   tk_health_mon #(
       .N_TILES(N_TILES)
@@ -103,7 +105,9 @@ module tk_health_mon_tb;
       .masklog_time_o    (masklog_time),
       .masklog_level_o   (masklog_level),
       .masklog_overflow_o(masklog_overflow),
-      .heartbeat_o       (heartbeat)
+      .masklog_uncorr_o  (masklog_uncorr),
+      .heartbeat_o       (heartbeat),
+      .tmr_mismatch_o    (tmr_mismatch)
   );
 
   initial begin
@@ -129,6 +133,7 @@ module tk_health_mon_tb;
     bit staged;
     bit [2:0] cause;
     longint tag;
+    bit bad;
   } log_t;
 
   int m_pre[N_RO];
@@ -136,6 +141,13 @@ module tk_health_mon_tb;
   int m_cur[N_RO];
   int m_last[N_RO];
   int m_high[N_RO];
+  int m_seen[N_RO];
+  bit m_incomplete[N_RO];
+  bit m_count_bad[N_RO];
+  bit m_last_bad[N_RO];
+  bit m_high_bad[N_RO];
+  bit m_window_last;
+  bit m_warm;
   bit v_hot[N_RO];
   bit v_dead[N_RO];
   bit v_stuck[N_RO];
@@ -174,6 +186,8 @@ module tk_health_mon_tb;
   int reads_checked;
   int log_entries_checked;
   int upsets_done;
+  int mismatch_edges;
+  bit mismatch_last;
 
   function automatic int ovr(int r);
     return int'(cfg_override[2*r+:2]);
@@ -193,26 +207,35 @@ module tk_health_mon_tb;
   task automatic model_reset(bit global_reset);
     for (int r = 0; r < N_RO; r++) begin
       m_pre[r] = 0;
-      m_all_high[r] = 0;
-      m_cur[r] = 0;
-      m_last[r] = 0;
-      m_high[r] = 0;
-      v_hot[r] = 0;
-      v_dead[r] = 0;
-      v_stuck[r] = 0;
-      v_last[r] = 0;
+      m_all_high[r] = 1;
+      m_seen[r] = 0;
       if (global_reset) begin
+        m_cur[r] = 0;
+        m_last[r] = 0;
+        m_high[r] = 0;
+        m_incomplete[r] = 0;
+        m_count_bad[r] = 0;
+        m_last_bad[r] = 0;
+        m_high_bad[r] = 0;
+        v_hot[r] = 0;
+        v_dead[r] = 0;
+        v_stuck[r] = 0;
+        v_last[r] = 0;
         v_staged[r] = 0;
         m_active[r] = 0;
       end
     end
     m_sweep = 0;
+    m_window_last = global_reset ? 0 : (1 >= int'(cfg_window));
     m_request = 0;
-    m_log_overflow = 0;
-    effects.delete();
     visits.delete();
-    m_log.delete();
-    log_push_now = 0;
+    if (global_reset) begin
+      m_warm = 0;
+      m_log_overflow = 0;
+      effects.delete();
+      m_log.delete();
+      log_push_now = 0;
+    end
   endtask
 
   // Visit readout r in cycle n: fold the counts now, classify two cycles later with the
@@ -221,6 +244,8 @@ module tk_health_mon_tb;
     longint at;
     int ro;
     int cnt;
+    bit incomplete;
+    int prev_last;
     int high;
     bit last_visit;
     bit enable;
@@ -230,41 +255,70 @@ module tk_health_mon_tb;
 
   visit_t visits[$];
 
+  // The first visit after a reset restarts the count; after the global reset it also ignores
+  // the last count and the high time, after a local reset it keeps them and marks the window
+  // incomplete. Uncorrectable words are handled as the specification says.
   task automatic model_visit(int r, longint n);
     visit_t x;
-    x.cnt = m_cur[r] + m_pre[r];
+    bit fresh;
+    bit cold;
+    bit count_bad;
+    int base;
+    int high_old;
+    fresh = (n - start_cycle) < 257;
+    cold = fresh && !m_warm;
+    count_bad = m_count_bad[r] && !cold;
+    base = (fresh || count_bad) ? 0 : m_cur[r];
+    x.cnt = base + m_pre[r];
     if (x.cnt > RATE_MAX) x.cnt = RATE_MAX;
-    x.high = m_all_high[r] ? ((m_high[r] == 65535) ? 65535 : m_high[r] + 1) : 0;
-    x.last_visit = (m_sweep + 1) >= int'(cfg_window);
+    x.incomplete = cold ? 0 : (fresh || count_bad || m_incomplete[r]);
+    x.prev_last = (cold || (m_last_bad[r] && !cold)) ? 0 : m_last[r];
+    if (cold) high_old = 0;
+    else if (m_high_bad[r]) high_old = v_stuck[r] ? 65535 : 0;
+    else high_old = m_high[r];
+    if (!m_all_high[r] || cold) x.high = 0;
+    else if (fresh) x.high = high_old;
+    else x.high = (high_old == 65535) ? 65535 : high_old + 1;
+    m_count_bad[r] = 0;
+    m_last_bad[r] = 0;
+    m_high_bad[r] = 0;
+    x.last_visit = m_window_last;
+    m_seen[r] = x.last_visit ? 0 : x.cnt;
     x.enable = cfg_automask_en;
     x.override = ovr(r);
     x.ro = r;
     x.at = n + 2;
     x.tag = longint'(time_tag);
-    if (x.last_visit) begin
-      m_last[r] = x.cnt;
-      m_cur[r]  = 0;
-    end else begin
-      m_cur[r] = x.cnt;
-    end
-    m_high[r] = x.high;
     visits.push_back(x);
   endtask
 
+  // Classify two cycles after the visit and write the words back
   task automatic model_classify(longint n);
     while (visits.size() > 0 && visits[0].at <= n) begin
       visit_t x;
       effect_t e;
       bit h;
       bit d;
+      bit decides;
       x = visits.pop_front();
+      decides = x.last_visit && !x.incomplete;
       h = v_hot[x.ro] || (x.cnt >= int'(cfg_hot_on));
-      if (x.last_visit && x.cnt < int'(cfg_hot_off)) h = 0;
+      if (decides && x.cnt < int'(cfg_hot_off)) h = 0;
       d = v_dead[x.ro];
-      if (x.last_visit) begin
+      if (decides) begin
         if (x.cnt < int'(cfg_dead_on)) d = 1;
         else if (x.cnt >= int'(cfg_dead_off)) d = 0;
       end
+      if (x.last_visit) begin
+        m_last[x.ro] = x.cnt;
+        m_cur[x.ro] = 0;
+        m_incomplete[x.ro] = 0;
+      end else begin
+        m_last[x.ro] = x.prev_last;
+        m_cur[x.ro] = x.cnt;
+        m_incomplete[x.ro] = x.incomplete;
+      end
+      m_high[x.ro] = x.high;
       e.at = n + 1;
       e.ro = x.ro;
       e.hot = h;
@@ -291,6 +345,7 @@ module tk_health_mon_tb;
     end
     differs = 0;
     for (int r = 0; r < N_RO; r++) if (v_staged[r] != m_active[r]) differs = 1;
+    if (n - start_cycle >= 259) m_warm = 1;
     if (local_rst) begin
       model_reset(0);
       start_cycle = n + 1;
@@ -308,16 +363,17 @@ module tk_health_mon_tb;
       end
       if (phase == SWEEP - 1) begin
         m_request = differs && !mask_apply;
-        m_sweep   = ((m_sweep + 1) >= int'(cfg_window)) ? 0 : m_sweep + 1;
+        m_sweep = m_window_last ? 0 : m_sweep + 1;
+        m_window_last = (m_sweep + 1) >= int'(cfg_window);
       end else if (mask_apply) begin
         m_request = 0;
       end
-      pop = masklog_pop && m_log.size() > 0;
-      if (pop) void'(m_log.pop_front());
-      if (log_push_now) begin
-        if (m_log.size() < LOG_DEPTH) m_log.push_back(log_push_entry);
-        else if (m_log_overflow < 65535) m_log_overflow++;
-      end
+    end
+    pop = masklog_pop && m_log.size() > 0;
+    if (pop) void'(m_log.pop_front());
+    if (log_push_now) begin
+      if (m_log.size() < LOG_DEPTH) m_log.push_back(log_push_entry);
+      else if (m_log_overflow < 65535) m_log_overflow++;
     end
     if (mask_apply) for (int r = 0; r < N_RO; r++) m_active[r] = v_staged[r];
   endtask
@@ -339,6 +395,7 @@ module tk_health_mon_tb;
         log_push_entry.staged = e.staged;
         log_push_entry.cause = {e.stuck, e.dead, e.hot};
         log_push_entry.tag = e.tag;
+        log_push_entry.bad = 0;
       end
     end
   endtask
@@ -360,13 +417,17 @@ module tk_health_mon_tb;
     end
     if (mask_request !== m_request)
       fail($sformatf("mask_request %b, model %b", mask_request, m_request));
+    if (u_dut.window_last !== m_window_last)
+      fail($sformatf("window end flag %b, model %b", u_dut.window_last, m_window_last));
     if (masklog_valid !== (m_log.size() > 0))
       fail($sformatf("masklog_valid %b, model holds %0d", masklog_valid, m_log.size()));
     if (int'(masklog_level) != m_log.size())
       fail($sformatf("masklog_level %0d, model %0d", masklog_level, m_log.size()));
     if (int'(masklog_overflow) != m_log_overflow)
       fail($sformatf("masklog_overflow %0d, model %0d", masklog_overflow, m_log_overflow));
-    if (m_log.size() > 0) begin
+    if (m_log.size() > 0 && masklog_uncorr !== m_log[0].bad)
+      fail($sformatf("masklog_uncorr %b, model %b", masklog_uncorr, m_log[0].bad));
+    if (m_log.size() > 0 && !m_log[0].bad) begin
       if (int'(masklog_readout) != m_log[0].ro || masklog_new_mask !== m_log[0].staged ||
           masklog_cause !== m_log[0].cause || masklog_time !== 48'(m_log[0].tag))
         fail($sformatf(
@@ -390,7 +451,7 @@ module tk_health_mon_tb;
       bit p;
       p = 0;
       if (target[r] >= 0) begin
-        p = (m_cur[r] + m_pre[r] < target[r]) && !ro_pulse[r];
+        p = (m_seen[r] + m_pre[r] < target[r]) && !ro_pulse[r];
       end else if (rate_ppm[r] > 0) begin
         p = ($urandom % 1000000) < rate_ppm[r];
       end
@@ -433,7 +494,7 @@ module tk_health_mon_tb;
     end
   endtask
 
-  // Check a read at its acknowledge against the count visible two cycles before
+  // Check a read at its acknowledge against the count visible three cycles before
   task automatic check_read();
     int expect_value;
     if (!rst_n) return;
@@ -443,10 +504,10 @@ module tk_health_mon_tb;
     read_wait++;
     if (read_wait > 600) fail("HM_STATUS read not acknowledged within 600 cycles");
     if (rate_rd_ack) begin
-      if (read_hist.size() < 3) begin
-        fail("rate_rd_ack less than two cycles after the request");
+      if (read_hist.size() < 4) begin
+        fail("rate_rd_ack less than three cycles after the request");
       end else begin
-        expect_value = read_hist[read_hist.size()-3];
+        expect_value = read_hist[read_hist.size()-4];
         if (int'(rate_rd_data) != expect_value)
           fail($sformatf(
                "HM_STATUS[%0d] count %0d, model %0d", rate_rd_addr, rate_rd_data, expect_value));
@@ -476,6 +537,8 @@ module tk_health_mon_tb;
     drive_read();
     #1;
     if (heartbeat) beats_seen++;
+    if (tmr_mismatch && !mismatch_last) mismatch_edges++;
+    mismatch_last = tmr_mismatch;
     if (!checks_off) begin
       check_outputs();
       check_read();
@@ -503,6 +566,107 @@ module tk_health_mon_tb;
     if (dut_value !== want || model_value !== want)
       fail($sformatf("%s: expected %b, DUT %b, model %b", what, want, dut_value, model_value));
     else $display("  ok: %s = %b", what, want);
+  endtask
+
+  // Flip one bit of one copy of a triplet of the monitor
+`define TK_FLIP(T) \
+  begin \
+    int b; \
+    b = $urandom % $bits(T.copy0_reg); \
+    case (c) \
+      0: T.copy0_reg[b] = ~T.copy0_reg[b]; \
+      1: T.copy1_reg[b] = ~T.copy1_reg[b]; \
+      default: T.copy2_reg[b] = ~T.copy2_reg[b]; \
+    endcase \
+  end
+
+  task automatic upset_triplet();
+    int c;
+    int which;
+    c = $urandom % 3;
+    which = $urandom % 16;
+    case (which)
+      0: `TK_FLIP(u_dut.u_sweep)
+      1: `TK_FLIP(u_dut.u_control)
+      2: `TK_FLIP(u_dut.u_front)
+      3: `TK_FLIP(u_dut.u_read)
+      4: `TK_FLIP(u_dut.u_staged)
+      5: `TK_FLIP(u_dut.u_add)
+      6: `TK_FLIP(u_dut.u_class)
+      7: `TK_FLIP(u_dut.u_valid)
+      8: `TK_FLIP(u_dut.u_mask_request)
+      9: `TK_FLIP(u_dut.u_masklog.u_entry)
+      10: `TK_FLIP(u_dut.u_masklog.u_overflow)
+      11: `TK_FLIP(u_dut.u_masklog.u_log.u_state)
+      12: `TK_FLIP(u_dut.g_ro[RO_STUCK].u_ro.u_state)
+      13: `TK_FLIP(u_dut.g_ro[RO_DEAD].u_ro.u_state)
+      14: `TK_FLIP(u_dut.g_ro[100].u_ro.u_state)
+      default: `TK_FLIP(u_dut.u_automask)
+    endcase
+    upsets_done++;
+  endtask
+
+  // Flip bits of the stored rate word of readout r in slice s, away from its visit
+  task automatic upset_rate(int r, int s, int flips);
+    int width;
+    int b0;
+    int b1;
+    width = (s == 0) ? 32 : (s == 1) ? 31 : 23;
+    while ((cycle % longint'(SWEEP)) != longint'((r + 128) % SWEEP)) step();
+    b0 = $urandom % width;
+    b1 = (b0 + 1 + ($urandom % (width - 1))) % width;
+    for (int k = 0; k < flips; k++) begin
+      int b;
+      b = (k == 0) ? b0 : b1;
+      case (s)
+        0: u_dut.u_rate.u_rate_ram.g_macro.g_slice[0].u_macro.mem[r][b] =
+              ~u_dut.u_rate.u_rate_ram.g_macro.g_slice[0].u_macro.mem[r][b];
+        1: u_dut.u_rate.u_rate_ram.g_macro.g_slice[1].u_macro.mem[r][b] =
+              ~u_dut.u_rate.u_rate_ram.g_macro.g_slice[1].u_macro.mem[r][b];
+        default: u_dut.u_rate.u_rate_ram.g_macro.g_slice[2].u_macro.mem[r][b] =
+              ~u_dut.u_rate.u_rate_ram.g_macro.g_slice[2].u_macro.mem[r][b];
+      endcase
+    end
+    if (flips > 1) begin
+      if (s == 0) m_count_bad[r] = 1;
+      else if (s == 1) m_last_bad[r] = 1;
+      else m_high_bad[r] = 1;
+    end
+    upsets_done++;
+  endtask
+
+  // Flip one bit of the memory's write address while the record of readout r is written, so
+  // it lands on readout r + 128 and readout r keeps its record of the sweep before
+  task automatic upset_write_address(int r);
+    while ((cycle % longint'(SWEEP)) != longint'(r + 3)) step();
+    if (!u_dut.u_rate.u_rate_ram.g_macro.wr_pending_reg ||
+        int'(u_dut.u_rate.u_rate_ram.g_macro.wr_addr_reg) != r)
+      fail($sformatf("no write-back of readout %0d to upset", r));
+    u_dut.u_rate.u_rate_ram.g_macro.wr_addr_reg[7] = ~u_dut.u_rate.u_rate_ram.g_macro.wr_addr_reg[7];
+    m_count_bad[r] = 1;
+    m_last_bad[r] = 1;
+    m_high_bad[r] = 1;
+    m_count_bad[r+128] = 1;
+    m_last_bad[r+128] = 1;
+    m_high_bad[r+128] = 1;
+    upsets_done++;
+  endtask
+
+  // Flip bits of the stored code of mask-log entry k from the head
+  task automatic upset_log(int k, int flips);
+    int index;
+    int width;
+    int b0;
+    int b1;
+    width = $bits(u_dut.u_masklog.u_log.mem[0]);
+    index = (int'(u_dut.u_masklog.u_log.rd_ptr) + k) % LOG_DEPTH;
+    b0 = $urandom % width;
+    b1 = (b0 + 1 + ($urandom % (width - 1))) % width;
+    u_dut.u_masklog.u_log.mem[index][b0] = ~u_dut.u_masklog.u_log.mem[index][b0];
+    if (flips > 1) begin
+      u_dut.u_masklog.u_log.mem[index][b1] = ~u_dut.u_masklog.u_log.mem[index][b1];
+      m_log[k].bad = 1;
+    end
   endtask
 
   int seed;
@@ -645,6 +809,56 @@ module tk_health_mon_tb;
     end
     run(2 * WINDOW_CYCLES);
 
+    $display("phase 5b: local reset with a stuck-high auto-masked readout and unread log entries");
+    level_stuck[RO_STUCK] = 1;
+    for (int k = 0; k < 4 * WINDOW_CYCLES && !(ro_mask[RO_STUCK] && stuck[RO_STUCK]); k++) step();
+    if (!ro_mask[RO_STUCK]) fail("stuck-high readout not masked before the reset");
+    // Toggle auto-mask to fill the log past its depth with nobody popping
+    pop_permille = 0;
+    cfg_automask_en = 1'b0;
+    run(SWEEP);
+    cfg_automask_en = 1'b1;
+    run(SWEEP);
+    for (int k = 0; k < 4 * SWEEP && !ro_mask[RO_STUCK]; k++) step();
+    read_enable = 0;
+    while (read_busy || (cycle % longint'(SWEEP)) != 0) step();
+    begin
+      int level_before;
+      int dropped_before;
+      bit unmasked;
+      level_before = int'(masklog_level);
+      dropped_before = int'(masklog_overflow);
+      $display("  before the reset: log holds %0d, dropped %0d", level_before, dropped_before);
+      if (level_before == 0) fail("no unread log entries before the reset");
+      // The reset covers the visit phase of the stuck readout, so that visit is lost
+      local_rst = 1'b1;
+      run(16);
+      local_rst = 1'b0;
+      if (int'(masklog_level) < level_before || int'(masklog_overflow) < dropped_before)
+        fail("the local reset lost mask-log entries or the dropped count");
+      unmasked = 0;
+      for (int k = 0; k < 2 * WINDOW_CYCLES; k++) begin
+        step();
+        if (!ro_mask[RO_STUCK] || !u_dut.staged_reg[RO_STUCK] || !stuck[RO_STUCK]) unmasked = 1;
+      end
+      if (unmasked) fail("stuck-high readout unmasked after the local reset");
+      else $display("  ok: stuck readout stayed masked, log and dropped count kept");
+      read_enable = 1;
+      pop_permille = 300;
+    end
+
+    $display("phase 5c: HM_WINDOW changes in mid-sweep and at a sweep end");
+    while (m_sweep != 6 || (cycle % longint'(SWEEP)) != 100) step();
+    cfg_window = 16'(m_sweep - 1);
+    $display("  window %0d at sweep %0d, phase 100", cfg_window, m_sweep);
+    run(3 * WINDOW_CYCLES / 2);
+    while ((cycle % longint'(SWEEP)) != 255) step();
+    cfg_window = 16'(WINDOW + 3);
+    $display("  window %0d at sweep %0d, phase 255", cfg_window, m_sweep);
+    run(SWEEP + 7);
+    cfg_window = 16'(WINDOW);
+    run(2 * WINDOW_CYCLES);
+
     $display("phase 6: upset in one copy of the auto-mask triplet");
     for (int k = 0; k < 20; k++) begin
       logic [7:0] bit_index;
@@ -664,6 +878,73 @@ module tk_health_mon_tb;
       end
       cfg_automask_en = ($urandom % 5) != 0;
       run(WINDOW_CYCLES / 2 + ($urandom % WINDOW_CYCLES));
+    end
+
+    $display("phase 7b: upsets into triplets, rate words and mask-log entries");
+    for (int r = N_DIRECTED; r < N_RO; r++) cfg_override[2*r+:2] = 2'd0;
+    cfg_automask_en = 1'b1;
+    begin
+      int edges_before;
+      int upsets_before;
+      edges_before = mismatch_edges;
+      upsets_before = upsets_done;
+      for (int k = 0; k < 60; k++) begin
+        run(60 + ($urandom % 200));
+        upset_triplet();
+      end
+      // One word at a time, so every flip meets its visit before the next
+      for (int k = 0; k < 40; k++) begin
+        upset_rate($urandom % N_RO, $urandom % 3, 1);
+        run(SWEEP);
+      end
+      if (mismatch_edges - edges_before != upsets_done - upsets_before)
+        fail($sformatf("%0d mismatch pulses for %0d single upsets", mismatch_edges - edges_before,
+                       upsets_done - upsets_before));
+      else $display("  ok: %0d single upsets corrected, one mismatch pulse each",
+                    upsets_done - upsets_before);
+    end
+    begin
+      bit unmasked;
+      upset_rate(RO_STUCK, 2, 2);
+      upset_rate(RO_EXACT, 0, 2);
+      upset_rate(RO_HYST, 1, 2);
+      upset_rate(RO_DEAD, 0, 2);
+      run(SWEEP);
+      // A misplaced record leaves the kept last count stale until the next visit
+      read_enable = 0;
+      upset_write_address(RO_STUCK);
+      run(SWEEP);
+      upset_write_address(RO_EXACT);
+      unmasked = 0;
+      for (int k = 0; k < 2 * WINDOW_CYCLES; k++) begin
+        step();
+        if (!ro_mask[RO_STUCK]) unmasked = 1;
+      end
+      read_enable = 1;
+      if (unmasked) fail("an uncorrectable or misplaced record unmasked the stuck readout");
+      else $display("  ok: uncorrectable, misplaced and stale records staged no mask change");
+    end
+    begin
+      pop_permille = 0;
+      cfg_automask_en = 1'b0;
+      run(SWEEP);
+      cfg_automask_en = 1'b1;
+      run(SWEEP);
+      if (m_log.size() < 4) fail("too few mask-log entries for the log upsets");
+      upset_log(0, 1);
+      upset_log(2, 2);
+      run(3);
+      if (masklog_uncorr) fail("a single flip made the mask-log head uncorrectable");
+      for (int k = 0; k < 3; k++) begin
+        pop_permille = 1000;
+        run(1);
+        pop_permille = 0;
+        run(3);
+        if (k == 1 && !masklog_uncorr) fail("a double flip was not reported at the mask-log head");
+      end
+      $display("  ok: corrected mask-log head read exactly, uncorrectable entry reported");
+      pop_permille = 300;
+      run(WINDOW_CYCLES);
     end
 
     $display("phase 8: sweep pointer out of step until the local reset");

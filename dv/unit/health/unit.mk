@@ -9,10 +9,13 @@ TESTS += $(HEALTH_TESTS)
 HEALTH_SEED_health_mon := 1
 HEALTH_SEED_health_mon_random := 20071
 
-HEALTH_RTL := rtl/tk_health_mon.v rtl/tk_tmr_reg.v rtl/tk_fifo.v rtl/tk_ram_1r1w.v \
+HEALTH_RTL := rtl/tk_health_mon.v rtl/tk_health_ro.v rtl/tk_health_rate.v rtl/tk_health_log.v \
+	rtl/tk_tmr_reg.v rtl/tk_log_fifo.v \
+	rtl/tk_secded_enc.v rtl/tk_secded_dec.v rtl/tk_ram_1r1w.v \
 	dv/models/RM_IHPSG13_2P_256x32_c2_bm_bist.v
 HEALTH_TB := dv/unit/health/tk_health_mon_tb.sv dv/checkers/tk_health_mon_chk.sv \
-	dv/checkers/tk_tmr_reg_chk.sv dv/checkers/tk_fifo_chk.sv dv/checkers/tk_ram_1r1w_chk.sv
+	dv/checkers/tk_tmr_reg_chk.sv dv/checkers/tk_fifo_chk.sv dv/checkers/tk_log_fifo_chk.sv \
+	dv/checkers/tk_ram_1r1w_chk.sv
 
 # Start from random flop and memory contents, so nothing relies on initial values
 $(BUILD)/health/tb/Vtb_health: $(HEALTH_RTL) $(HEALTH_TB) rtl/tk_defs.vh
