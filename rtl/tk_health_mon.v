@@ -123,12 +123,37 @@ module tk_health_mon #(
   wire init_done = init_count == INIT_DONE;
   wire control_mismatch;
 
+  // Return a >= b through a log-depth tree, so HM_WINDOW meets few gates
+  function automatic at_least(input [WIN_W:0] a, input [WIN_W:0] b);
+    reg [WIN_W:0] greater;
+    reg [WIN_W:0] equal;
+    integer step;
+    integer bit_index;
+    begin
+      greater = a & ~b;
+      equal   = ~(a ^ b);
+      for (step = 1; step < WIN_W + 1; step = step * 2) begin
+        for (bit_index = 0; bit_index + step < WIN_W + 1; bit_index = bit_index + 2 * step) begin
+          greater[bit_index] = greater[bit_index+step] | (equal[bit_index+step] & greater[bit_index]);
+          equal[bit_index] = equal[bit_index+step] & equal[bit_index];
+        end
+      end
+      at_least = greater[0] | equal[0];
+    end
+  endfunction
+
   // Step the sweep counter at the sweep end and decide the next sweep with the HM_WINDOW of
-  // that cycle, so every visit of a sweep agrees
-  wire [WIN_W-1:0] sweep_count_after = window_last ? {WIN_W{1'b0}} : sweep_count + 1'b1;
+  // that cycle, so every visit of a sweep agrees. Both outcomes are compared before the
+  // reset selects one, because the reset arrives late.
+  wire [WIN_W-1:0] sweep_count_inc = sweep_count + 1'b1;
+  wire [WIN_W:0] sweep_count_inc2 = {1'b0, sweep_count} + {{(WIN_W - 1) {1'b0}}, 2'd2};
+  wire [WIN_W-1:0] sweep_count_after = window_last ? {WIN_W{1'b0}} : sweep_count_inc;
+  wire window_one = cfg_window_i <= {{(WIN_W - 1) {1'b0}}, 1'b1};
+  wire window_last_after = window_last ? window_one : at_least(
+      sweep_count_inc2, {1'b0, cfg_window_i}
+  );
   wire [WIN_W-1:0] sweep_count_base = hm_rst ? {WIN_W{1'b0}} : sweep_count_after;
-  wire [WIN_W:0] sweep_count_base_inc = {1'b0, sweep_count_base} + 1'b1;
-  wire window_last_base = sweep_count_base_inc >= {1'b0, cfg_window_i};
+  wire window_last_base = hm_rst ? window_one : window_last_after;
   wire [INIT_W-1:0] init_next = hm_rst ? {INIT_W{1'b0}} :
       (init_done ? init_count : init_count + 9'd1);
   wire [WIN_W-1:0] sweep_count_next = (hm_rst || sweep_end) ? sweep_count_base : sweep_count;
