@@ -320,7 +320,9 @@ module tk_top #(
   assign heartbeat[`TK_UNIT_LINK] = &link_heartbeat;
   assign unit_mismatch[`TK_UNIT_LINK] = |link_mismatch;
 
-  // Channel health monitor
+  // Channel health monitor. Its uncorrectable-entry and mismatch flags have no reader yet.
+  wire [1:0] unused_health_flags;
+
   tk_health_mon #(
       .N_TILES(N_TILES)
   ) u_health_mon (
@@ -358,7 +360,9 @@ module tk_top #(
       .masklog_time_o    (masklog_time),
       .masklog_level_o   (masklog_level),
       .masklog_overflow_o(masklog_overflow),
-      .heartbeat_o       (heartbeat[`TK_UNIT_HEALTH])
+      .masklog_uncorr_o  (unused_health_flags[0]),
+      .heartbeat_o       (heartbeat[`TK_UNIT_HEALTH]),
+      .tmr_mismatch_o    (unused_health_flags[1])
   );
 
   // Alignment and coincidence
@@ -616,7 +620,9 @@ module tk_top #(
       .tmr_mismatch_o(unit_mismatch[`TK_UNIT_EVT_OUT])
   );
 
-  // Watchdog and fault manager
+  // Watchdog and fault manager. Its uncorrectable-entry and mismatch flags have no reader yet.
+  wire [1:0] unused_fault_flags;
+
   tk_fault_mgr u_fault_mgr (
       .clk               (clk),
       .rst_n             (rst_sync_n),
@@ -644,7 +650,9 @@ module tk_top #(
       .fault_level_o     (fault_level),
       .fault_overflow_o  (fault_overflow),
       .reset_count_o     (wd_reset_count),
-      .fault_irq_o       (fault_irq_o)
+      .fault_uncorr_o    (unused_fault_flags[0]),
+      .fault_irq_o       (fault_irq_o),
+      .tmr_mismatch_o    (unused_fault_flags[1])
   );
 
   // Count corrected upsets by group
