@@ -118,6 +118,7 @@ module tk_cfg #(
     input  [                5:0] fault_level_i,
     input  [`TK_SMALL_CNT_W-1:0] fault_overflow_i,
     input  [`TK_SMALL_CNT_W-1:0] wd_reset_count_i,
+    input                        fault_uncorr_i,
     input  [`TK_N_GROUPS*`TK_UPSET_CNT_W-1:0] upset_count_i,
     output                       fault_pop_o,
 
@@ -128,6 +129,7 @@ module tk_cfg #(
     input  [      `TK_TAG_W-1:0] masklog_time_i,
     input  [                5:0] masklog_level_i,
     input  [`TK_SMALL_CNT_W-1:0] masklog_overflow_i,
+    input                        masklog_uncorr_i,
     output                       masklog_pop_o,
 
     input [2*N_TILES-1:0] hm_hot_i,
@@ -396,6 +398,7 @@ module tk_cfg #(
       .fault_level_i         (fault_level_i),
       .fault_overflow_i      (fault_overflow_i),
       .wd_reset_count_i      (wd_reset_count_i),
+      .fault_uncorr_i        (fault_uncorr_i),
       .upset_count_i         (upset_count_i),
       .masklog_valid_i       (masklog_valid_i),
       .masklog_readout_i     (masklog_readout_i),
@@ -404,6 +407,7 @@ module tk_cfg #(
       .masklog_time_i        (masklog_time_i),
       .masklog_level_i       (masklog_level_i),
       .masklog_overflow_i    (masklog_overflow_i),
+      .masklog_uncorr_i      (masklog_uncorr_i),
       .hm_hot_i              (hm_hot_i),
       .hm_dead_i             (hm_dead_i),
       .hm_stuck_i            (hm_stuck_i),

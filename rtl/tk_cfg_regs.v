@@ -59,6 +59,7 @@ module tk_cfg_regs #(
     input [                5:0] fault_level_i,
     input [`TK_SMALL_CNT_W-1:0] fault_overflow_i,
     input [`TK_SMALL_CNT_W-1:0] wd_reset_count_i,
+    input                       fault_uncorr_i,
     input [`TK_N_GROUPS*`TK_UPSET_CNT_W-1:0] upset_count_i,
 
     // Mask log
@@ -69,6 +70,7 @@ module tk_cfg_regs #(
     input [      `TK_TAG_W-1:0] masklog_time_i,
     input [                5:0] masklog_level_i,
     input [`TK_SMALL_CNT_W-1:0] masklog_overflow_i,
+    input                       masklog_uncorr_i,
 
     // Health status
     input [2*N_TILES-1:0] hm_hot_i,
@@ -313,7 +315,7 @@ module tk_cfg_regs #(
       case (addr)
         `TK_REG_FAULT_STATUS: rdata_o = {fault_overflow_i, 10'd0, fault_level_i};
         `TK_REG_FAULT_HEAD:
-        rdata_o = fault_valid_i ? {1'b1, 19'd0, fault_cause_i, 4'd0, fault_unit_i} : 32'd0;
+        rdata_o = fault_valid_i ? {1'b1, fault_uncorr_i, 18'd0, fault_cause_i, 4'd0, fault_unit_i} : 32'd0;
         `TK_REG_FAULT_TIME_LO: rdata_o = fault_valid_i ? fault_time_i[31:0] : 32'd0;
         `TK_REG_FAULT_TIME_HI: rdata_o = fault_valid_i ? {16'd0, fault_time_i[47:32]} : 32'd0;
         `TK_REG_FAULT_POP: writable_o = 1'b1;
@@ -329,7 +331,7 @@ module tk_cfg_regs #(
         `TK_REG_MASKLOG_STATUS: rdata_o = {masklog_overflow_i, 10'd0, masklog_level_i};
         `TK_REG_MASKLOG_HEAD:
         rdata_o = masklog_valid_i ?
-            {1'b1, 19'd0, masklog_cause_i, masklog_new_mask_i, masklog_readout_i} : 32'd0;
+            {1'b1, masklog_uncorr_i, 18'd0, masklog_cause_i, masklog_new_mask_i, masklog_readout_i} : 32'd0;
         `TK_REG_MASKLOG_TIME_LO: rdata_o = masklog_valid_i ? masklog_time_i[31:0] : 32'd0;
         `TK_REG_MASKLOG_TIME_HI: rdata_o = masklog_valid_i ? {16'd0, masklog_time_i[47:32]} : 32'd0;
         `TK_REG_MASKLOG_POP: writable_o = 1'b1;

@@ -320,8 +320,8 @@ module tk_top #(
   assign heartbeat[`TK_UNIT_LINK] = &link_heartbeat;
   assign unit_mismatch[`TK_UNIT_LINK] = |link_mismatch;
 
-  // Channel health monitor. Its uncorrectable-entry and mismatch flags have no reader yet.
-  wire [1:0] unused_health_flags;
+  // Channel health monitor
+  wire masklog_uncorr;
 
   tk_health_mon #(
       .N_TILES(N_TILES)
@@ -360,9 +360,9 @@ module tk_top #(
       .masklog_time_o    (masklog_time),
       .masklog_level_o   (masklog_level),
       .masklog_overflow_o(masklog_overflow),
-      .masklog_uncorr_o  (unused_health_flags[0]),
+      .masklog_uncorr_o  (masklog_uncorr),
       .heartbeat_o       (heartbeat[`TK_UNIT_HEALTH]),
-      .tmr_mismatch_o    (unused_health_flags[1])
+      .tmr_mismatch_o    (unit_mismatch[`TK_UNIT_HEALTH])
   );
 
   // Alignment and coincidence
@@ -620,8 +620,8 @@ module tk_top #(
       .tmr_mismatch_o(unit_mismatch[`TK_UNIT_EVT_OUT])
   );
 
-  // Watchdog and fault manager. Its uncorrectable-entry and mismatch flags have no reader yet.
-  wire [1:0] unused_fault_flags;
+  // Watchdog and fault manager
+  wire fault_uncorr;
 
   tk_fault_mgr u_fault_mgr (
       .clk               (clk),
@@ -650,18 +650,16 @@ module tk_top #(
       .fault_level_o     (fault_level),
       .fault_overflow_o  (fault_overflow),
       .reset_count_o     (wd_reset_count),
-      .fault_uncorr_o    (unused_fault_flags[0]),
+      .fault_uncorr_o    (fault_uncorr),
       .fault_irq_o       (fault_irq_o),
-      .tmr_mismatch_o    (unused_fault_flags[1])
+      .tmr_mismatch_o    (unit_mismatch[`TK_GROUP_FAULT])
   );
 
   // Count corrected upsets by group
-  assign unit_mismatch[`TK_UNIT_HEALTH] = 1'b0;
   assign unit_mismatch[`TK_UNIT_SPIKE] = 1'b0;
   assign unit_mismatch[`TK_UNIT_L1] = 1'b0;
   assign unit_mismatch[`TK_UNIT_L2] = 1'b0;
   assign unit_mismatch[`TK_UNIT_CFG] = 1'b0;
-  assign unit_mismatch[`TK_GROUP_FAULT] = 1'b0;
 
   tk_upset_count u_upset_count (
       .clk       (clk),
@@ -780,6 +778,7 @@ module tk_top #(
       .fault_level_i         (fault_level),
       .fault_overflow_i      (fault_overflow),
       .wd_reset_count_i      (wd_reset_count),
+      .fault_uncorr_i        (fault_uncorr),
       .upset_count_i         (upset_count),
       .fault_pop_o           (fault_pop),
       .masklog_valid_i       (masklog_valid),
@@ -789,6 +788,7 @@ module tk_top #(
       .masklog_time_i        (masklog_time),
       .masklog_level_i       (masklog_level),
       .masklog_overflow_i    (masklog_overflow),
+      .masklog_uncorr_i      (masklog_uncorr),
       .masklog_pop_o         (masklog_pop),
       .hm_hot_i              (hm_hot),
       .hm_dead_i             (hm_dead),

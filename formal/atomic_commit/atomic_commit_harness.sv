@@ -210,6 +210,8 @@ module atomic_commit_harness #(
       .fault_overflow_i(fault_overflow_i),
       .wd_reset_count_i(wd_reset_count_i),
       .upset_count_i('0),
+      .fault_uncorr_i        (1'b0),
+      .masklog_uncorr_i      (1'b0),
       .masklog_valid_i(masklog_valid_i),
       .masklog_readout_i(masklog_readout_i),
       .masklog_new_mask_i(masklog_new_mask_i),

@@ -200,6 +200,8 @@ module props_tb;
       .fault_overflow_i      ('0),
       .wd_reset_count_i      ('0),
       .upset_count_i         ('0),
+      .fault_uncorr_i        (1'b0),
+      .masklog_uncorr_i      (1'b0),
       .masklog_valid_i       ('0),
       .masklog_readout_i     ('0),
       .masklog_new_mask_i    ('0),

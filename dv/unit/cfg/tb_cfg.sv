@@ -220,6 +220,8 @@ module tb_cfg;
       .fault_overflow_i      (fault_overflow),
       .wd_reset_count_i      (wd_resets),
       .upset_count_i         ('0),
+      .fault_uncorr_i        (1'b0),
+      .masklog_uncorr_i      (1'b0),
       .fault_pop_o           (fault_pop),
       .masklog_valid_i       (masklog_valid),
       .masklog_readout_i     (masklog_readout),
