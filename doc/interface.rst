@@ -25,10 +25,19 @@ N_CORES           16       2       Layer-1 cores
 N_NPC             8        2       Neurons per core
 N_OUT             16       2       Output neurons
 N_ENG             16       2       Trigger engines
+FLIGHT_DEPTH      128      8       Entries of the trigger's in-flight queue
+LATENCY_MIN       96       12      Lowest latency L the trigger is built for
+LATENCY_MAX       255      20      Highest latency L the trigger is built for
 ================  =======  ======  ==========================================
 
 Derived sizes: N_RO = 2 * N_TILES readouts, and N_SPK = N_TILES + 10 * N_TOWERS
 spike inputs (256 in the shipped build).
+
+The proof build keeps the shipped FLIGHT_DEPTH and latency range. Only the
+trigger proofs set the proof values, together with a window W of 1 to 5. The
+trigger needs LATENCY_MIN >= W + 7 for the longest window, and a FLIGHT_DEPTH
+above (LATENCY_MAX - 5) / 2 rounded down, which is the most events that can be
+in flight at W = 1 (125 at L = 255, and 7 at L = 20).
 
 Ports
 -----
@@ -391,7 +400,10 @@ Decision
 When its window closes the event waits for its decision at t0 + L, where L is
 LATENCY (96 to 255). Its neural vector and neural flags are the OR of the
 outputs of every tick k with 16k + 15 >= t0 - 2 and 16k <= t0 + W - 1, that is
-the ticks that overlap cycles t0 - p to t0 + W - 1.
+the ticks that overlap cycles t0 - p to t0 + W - 1. The trigger records every
+tick output at cycle 16k + 60 whether or not it is in local reset, and keeps
+the record through the reset, so an event decided after the settle time sees
+its whole neural vector and its neural flags.
 
 The condition vector C has the summary in bits [15:0] and the neural vector in
 bits [31:16]. Engine e fires when it is enabled in the active mode, every bit of
@@ -404,7 +416,7 @@ The decision takes exactly one of five classes, checked in this order:
 ================  ============================================================
 Class             When
 ================  ============================================================
-DEAD              cycle t0 + L is dead for the event (see deadtime), or its in-flight entry is uncorrectable
+DEAD              the event is DEAD by the rule of the deadtime section, or its in-flight entry is uncorrectable
 NO_ENGINE         no engine fires
 PRESCALED         engines fire, but none passes its prescaler
 POLICY_VETO       an engine passes, and a degradation flag whose POLICY bit is set is set
@@ -448,8 +460,9 @@ A cycle n is dead when any of these holds, and live otherwise:
 
 An event is DEAD when cycle t0 + L is dead by busy, the accept deadtime or the
 message queue, or when the trigger or event output unit is in local reset or
-settling during cycle t0 + L - 1. Window inhibition alone does not make an event
-dead.
+settling during cycle t0 + L - 1. This holds for an event in flight during a
+local reset as for any other, and an event in flight that is not dead by this
+rule is decided normally. Window inhibition alone does not make an event DEAD.
 
 LIVE, DEAD and ELAPSED all advance at the end of every cycle, so LIVE + DEAD =
 ELAPSED holds exactly at every cycle.
@@ -800,7 +813,7 @@ ID   Unit         What a local reset clears
 4    SPIKE        Spike queue and tick sequencer; ticks carry NEURAL_HELD until it settles
 5    L1           Membranes and layer-1 control with its tick sequencer; ticks carry NEURAL_HELD until it settles
 6    L2           Membranes and layer-2 control with its tick sequencer; ticks carry NEURAL_HELD until it settles
-7    TRIGGER      Engines, prescale use, busy and the running accept deadtime; the in-flight events and their decision timer are kept and decided DEAD
+7    TRIGGER      Engines, prescale use, busy and the running accept deadtime; the in-flight queue, its decision timer and the record of tick outputs are kept
 8    CFG          The APB slave, the CRC sweep and the scrubber's position, with a pending write-back; the active set, the shadow set, the commit engine and the scrub counts are kept. PREADY stays low
 9    EVT_OUT      The message sequencer; the message queue and the output register are kept, so a cut message is closed and sent again
 10   COUNT        The PPS spacing measurement; every count, the time tag, the flywheel state and the pending mission time are kept. It inhibits no window. Accesses to the counter and engine pages (0x0100 to 0x02FF) complete with PSLVERR during the reset
