@@ -25,7 +25,6 @@
 `define TK_UNIT_W 4
 `define TK_N_UNITS 11
 `define TK_TIMEBASE_W 16
-`define TK_T0_W 9
 
 // Time tag
 `define TK_TAG_W 48
@@ -36,6 +35,7 @@
 `define TK_LAT_W 8
 `define TK_LAT_MIN 96
 `define TK_LAT_MAX 255
+`define TK_FLIGHT_DEPTH 128
 `define TK_WIN_W 6
 `define TK_WIN_MAX 32
 `define TK_DELAY_W 6

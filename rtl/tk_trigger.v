@@ -4,7 +4,10 @@
 
 module tk_trigger #(
     parameter N_ENG = `TK_N_ENG,
-    parameter N_OUT = `TK_N_OUT
+    parameter N_OUT = `TK_N_OUT,
+    parameter FLIGHT_DEPTH = `TK_FLIGHT_DEPTH,
+    parameter LATENCY_MIN = `TK_LAT_MIN,
+    parameter LATENCY_MAX = `TK_LAT_MAX
 ) (
     input clk,
     input rst_n,
@@ -53,19 +56,28 @@ module tk_trigger #(
 
   `include "tk_secded_width.vh"
 
-  localparam T0_W = `TK_T0_W;
+  localparam TICK_IDX_W = 4;
+  localparam SPAN_W = 2;
+  localparam AGE_W = $clog2(LATENCY_MAX + 1) + 1;
+  localparam T0_W = AGE_W > `TK_TICK_W + TICK_IDX_W ? AGE_W : `TK_TICK_W + TICK_IDX_W;
   localparam SUM_W = `TK_FE_SUM_W;
   localparam ENTRY_W = T0_W + SUM_W;
   localparam CHECK_W = tk_secded_chk_w(ENTRY_W);
   localparam CODE_W = ENTRY_W + CHECK_W;
-  localparam FLIGHT_DEPTH = 128;
   localparam LEVEL_W = $clog2(FLIGHT_DEPTH + 1);
-  localparam TICK_IDX_W = 4;
-  localparam SPAN_W = 2;
 
   // The head leaves the queue this many cycles before its decision cycle,
   // one cycle for each stage between the due check and the decision register.
   localparam [`TK_LAT_W-1:0] LEAD = 8'd4;
+
+  // Refuse a queue that can fill at LATENCY_MAX with W = 1, or a latency too
+  // short for the head to reach the due check
+  generate
+    if (FLIGHT_DEPTH <= (LATENCY_MAX - 5) / 2 || LATENCY_MIN < 8 ||
+        LATENCY_MAX > (1 << `TK_LAT_W) - 1 || LATENCY_MIN > LATENCY_MAX) begin : g_bad_size
+      $error("tk_trigger: FLIGHT_DEPTH too small for LATENCY_MAX, or latency range out of reach");
+    end
+  endgenerate
 
   wire [`TK_LAT_W-1:0] due_age;
   wire [LEVEL_W-1:0] flight_level;
@@ -236,13 +248,15 @@ module tk_trigger #(
   assign last_tick   = last_cycle[`TK_TICK_W+:TICK_IDX_W];
   assign tick_span   = last_tick - first_tick;
 
-  // Read the neural ring in stage 1
+  // Read the neural ring in stage 1, triplicated like every stage after the
+  // queue, because one flipped bit would change a decision
   wire s1_valid;
   wire s1_mismatch;
-  reg [SUM_W-1:0] s1_summary_reg;
-  reg s1_uncorr_reg;
-  reg [TICK_IDX_W-1:0] s1_first_reg;
-  reg [SPAN_W-1:0] s1_span_reg;
+  wire [SUM_W-1:0] s1_summary;
+  wire s1_uncorr;
+  wire [TICK_IDX_W-1:0] s1_first;
+  wire [SPAN_W-1:0] s1_span;
+  wire s1_data_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(1)
@@ -255,22 +269,20 @@ module tk_trigger #(
       .mismatch_o(s1_mismatch)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s1_summary_reg <= {SUM_W{1'b0}};
-      s1_uncorr_reg  <= 1'b0;
-      s1_first_reg   <= {TICK_IDX_W{1'b0}};
-      s1_span_reg    <= {SPAN_W{1'b0}};
-    end else if (pop) begin
-      s1_summary_reg <= head_summary;
-      s1_uncorr_reg  <= head_uncorr;
-      s1_first_reg   <= first_tick;
-      s1_span_reg    <= tick_span[SPAN_W-1:0];
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(SUM_W + 1 + TICK_IDX_W + SPAN_W)
+  ) u_s1_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (pop),
+      .d_i       ({head_summary, head_uncorr, first_tick, tick_span[SPAN_W-1:0]}),
+      .q_o       ({s1_summary, s1_uncorr, s1_first, s1_span}),
+      .mismatch_o(s1_data_mismatch)
+  );
 
   wire [N_OUT-1:0] window_neural;
   wire [`TK_NNF_W-1:0] window_nn_flags;
+  wire ring_mismatch;
 
   tk_trigger_neural #(
       .N_OUT(N_OUT)
@@ -281,18 +293,20 @@ module tk_trigger #(
       .nn_valid_i (nn_valid_i),
       .nn_spikes_i(nn_spikes_i),
       .nn_flags_i (nn_flags_i),
-      .first_i    (s1_first_reg),
-      .span_i     (s1_span_reg),
+      .first_i    (s1_first),
+      .span_i     (s1_span),
       .neural_o   (window_neural),
-      .flags_o    (window_nn_flags)
+      .flags_o    (window_nn_flags),
+      .mismatch_o (ring_mismatch)
   );
 
   // Assemble the condition vector in stage 2
   wire s2_valid;
   wire s2_mismatch;
-  reg [`TK_SUM_W-1:0] s2_summary_reg;
-  reg [N_OUT-1:0] s2_neural_reg;
-  reg s2_uncorr_reg;
+  wire [`TK_SUM_W-1:0] s2_summary;
+  wire [N_OUT-1:0] s2_neural;
+  wire s2_uncorr;
+  wire s2_data_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(1)
@@ -305,17 +319,16 @@ module tk_trigger #(
       .mismatch_o(s2_mismatch)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_summary_reg <= {`TK_SUM_W{1'b0}};
-      s2_neural_reg  <= {N_OUT{1'b0}};
-      s2_uncorr_reg  <= 1'b0;
-    end else if (s1_valid) begin
-      s2_summary_reg <= {1'b0, window_nn_flags, s1_summary_reg};
-      s2_neural_reg  <= window_neural;
-      s2_uncorr_reg  <= s1_uncorr_reg;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(`TK_SUM_W + N_OUT + 1)
+  ) u_s2_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (s1_valid),
+      .d_i       ({1'b0, window_nn_flags, s1_summary, window_neural, s1_uncorr}),
+      .q_o       ({s2_summary, s2_neural, s2_uncorr}),
+      .mismatch_o(s2_data_mismatch)
+  );
 
   // Track deadtime, busy and dead cycles
   wire event_dead;
@@ -340,6 +353,7 @@ module tk_trigger #(
 
   // Run engines, prescale and class in stages 3 and 4
   wire engines_busy;
+  wire engines_mismatch;
 
   tk_trigger_engines #(
       .N_ENG(N_ENG),
@@ -349,9 +363,9 @@ module tk_trigger #(
       .rst_n            (rst_n),
       .local_rst_i      (local_rst_i),
       .s2_valid_i       (s2_valid),
-      .s2_summary_i     (s2_summary_reg),
-      .s2_neural_i      (s2_neural_reg),
-      .s2_uncorr_i      (s2_uncorr_reg),
+      .s2_summary_i     (s2_summary),
+      .s2_neural_i      (s2_neural),
+      .s2_uncorr_i      (s2_uncorr),
       .event_dead_i     (event_dead),
       .presc_pass_i     (presc_pass_i),
       .cfg_eng_enable_i (cfg_eng_enable_i),
@@ -367,7 +381,8 @@ module tk_trigger #(
       .acc_stb_o        (acc_stb_o),
       .acc_summary_o    (acc_summary_o),
       .acc_neural_o     (acc_neural_o),
-      .busy_o           (engines_busy)
+      .busy_o           (engines_busy),
+      .mismatch_o       (engines_mismatch)
   );
 
   assign in_flight_o = push_valid || !flight_empty || s1_valid || s2_valid || engines_busy;
@@ -431,7 +446,11 @@ module tk_trigger #(
     flight_uncorr,
     flight_entry[SUM_W-1:0],
     s1_mismatch,
+    s1_data_mismatch,
+    ring_mismatch,
     s2_mismatch,
+    s2_data_mismatch,
+    engines_mismatch,
     timebase_mismatch,
     flight_fault_mismatch,
     beat_mismatch

@@ -26,13 +26,14 @@ module tk_trigger_engines #(
     output trigger_accept_o,
     output decide_stb_o,
     output [`TK_CLASS_W-1:0] decide_class_o,
-    output reg [N_ENG-1:0] eng_fired_o,
-    output reg [N_ENG-1:0] eng_passed_o,
-    output reg [N_ENG-1:0] presc_step_o,
+    output [N_ENG-1:0] eng_fired_o,
+    output [N_ENG-1:0] eng_passed_o,
+    output [N_ENG-1:0] presc_step_o,
     output acc_stb_o,
-    output reg [`TK_SUM_W-1:0] acc_summary_o,
-    output reg [N_OUT-1:0] acc_neural_o,
-    output busy_o
+    output [`TK_SUM_W-1:0] acc_summary_o,
+    output [N_OUT-1:0] acc_neural_o,
+    output busy_o,
+    output mismatch_o
 );
 
   localparam COND_W = `TK_COND_W;
@@ -68,14 +69,16 @@ module tk_trigger_engines #(
 
   assign degraded = |(s2_summary_i[`TK_SUM_FLAG_BASE+:`TK_FLAG_W] & cfg_policy_i);
 
-  // Register stage 3
+  // Register stage 3, triplicated, because one flipped bit would change a decision
   wire s3_valid;
   wire s3_mismatch;
-  reg [N_ENG-1:0] s3_fired_reg;
-  reg s3_degraded_reg;
-  reg s3_uncorr_reg;
-  reg [`TK_SUM_W-1:0] s3_summary_reg;
-  reg [N_OUT-1:0] s3_neural_reg;
+  wire [N_ENG-1:0] s3_fired;
+  wire s3_degraded;
+  wire s3_uncorr;
+  wire [`TK_SUM_W-1:0] s3_summary;
+  wire [N_OUT-1:0] s3_neural;
+  wire s3_engine_mismatch;
+  wire s3_data_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(1)
@@ -88,44 +91,44 @@ module tk_trigger_engines #(
       .mismatch_o(s3_mismatch)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n || local_rst_i) begin
-      s3_fired_reg    <= {N_ENG{1'b0}};
-      s3_degraded_reg <= 1'b0;
-    end else if (s2_valid_i) begin
-      s3_fired_reg    <= fired;
-      s3_degraded_reg <= degraded;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(N_ENG + 1)
+  ) u_s3_engines (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (s2_valid_i || local_rst_i),
+      .d_i       (local_rst_i ? {(N_ENG + 1) {1'b0}} : {fired, degraded}),
+      .q_o       ({s3_fired, s3_degraded}),
+      .mismatch_o(s3_engine_mismatch)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s3_uncorr_reg  <= 1'b0;
-      s3_summary_reg <= {`TK_SUM_W{1'b0}};
-      s3_neural_reg  <= {N_OUT{1'b0}};
-    end else if (s2_valid_i) begin
-      s3_uncorr_reg  <= s2_uncorr_i;
-      s3_summary_reg <= s2_summary_i;
-      s3_neural_reg  <= s2_neural_i;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1 + `TK_SUM_W + N_OUT)
+  ) u_s3_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (s2_valid_i),
+      .d_i       ({s2_uncorr_i, s2_summary_i, s2_neural_i}),
+      .q_o       ({s3_uncorr, s3_summary, s3_neural}),
+      .mismatch_o(s3_data_mismatch)
+  );
 
   // Classify the decision
   wire [N_ENG-1:0] passed;
   wire dead;
   reg [`TK_CLASS_W-1:0] decision_class;
 
-  assign passed = s3_fired_reg & presc_pass_i;
-  assign dead   = event_dead_i || s3_uncorr_reg;
+  assign passed = s3_fired & presc_pass_i;
+  assign dead   = event_dead_i || s3_uncorr;
 
   always @(*) begin
     if (dead) begin
       decision_class = `TK_CLASS_DEAD;
-    end else if (s3_fired_reg == {N_ENG{1'b0}}) begin
+    end else if (s3_fired == {N_ENG{1'b0}}) begin
       decision_class = `TK_CLASS_NO_ENGINE;
     end else if (passed == {N_ENG{1'b0}}) begin
       decision_class = `TK_CLASS_PRESCALED;
-    end else if (s3_degraded_reg) begin
+    end else if (s3_degraded) begin
       decision_class = `TK_CLASS_POLICY;
     end else begin
       decision_class = `TK_CLASS_ACCEPTED;
@@ -151,31 +154,41 @@ module tk_trigger_engines #(
 
   assign acc_stb_o = trigger_accept_o;
 
-  // Register the engine bits and the accepted event's vectors
+  // Register the engine bits and the accepted event's vectors, triplicated,
+  // because the prescalers and the message take them
   wire counted;
+  wire [N_ENG-1:0] counted_fired;
+  wire engine_out_mismatch;
+  wire vector_out_mismatch;
 
   assign counted = s3_valid && !dead;
+  assign counted_fired = counted ? s3_fired : {N_ENG{1'b0}};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      eng_fired_o   <= {N_ENG{1'b0}};
-      eng_passed_o  <= {N_ENG{1'b0}};
-      presc_step_o  <= {N_ENG{1'b0}};
-      acc_summary_o <= {`TK_SUM_W{1'b0}};
-      acc_neural_o  <= {N_OUT{1'b0}};
-    end else begin
-      eng_fired_o  <= counted ? s3_fired_reg : {N_ENG{1'b0}};
-      eng_passed_o <= counted ? passed : {N_ENG{1'b0}};
-      presc_step_o <= counted ? s3_fired_reg : {N_ENG{1'b0}};
-      if (s3_valid) begin
-        acc_summary_o <= s3_summary_reg;
-        acc_neural_o  <= s3_neural_reg;
-      end
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(3 * N_ENG)
+  ) u_engine_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({counted_fired, counted ? passed : {N_ENG{1'b0}}, counted_fired}),
+      .q_o       ({eng_fired_o, eng_passed_o, presc_step_o}),
+      .mismatch_o(engine_out_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_SUM_W + N_OUT)
+  ) u_vector_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (s3_valid),
+      .d_i       ({s3_summary, s3_neural}),
+      .q_o       ({acc_summary_o, acc_neural_o}),
+      .mismatch_o(vector_out_mismatch)
+  );
 
   assign busy_o = s3_valid || decide_stb_o;
 
-  wire unused_mismatch = ^{s3_mismatch, decision_mismatch};
+  assign mismatch_o = s3_mismatch || s3_engine_mismatch || s3_data_mismatch || decision_mismatch ||
+      engine_out_mismatch || vector_out_mismatch;
 
 endmodule

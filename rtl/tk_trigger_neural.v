@@ -16,7 +16,8 @@ module tk_trigger_neural #(
     input [3:0] first_i,
     input [1:0] span_i,
     output reg [N_OUT-1:0] neural_o,
-    output reg [`TK_NNF_W-1:0] flags_o
+    output reg [`TK_NNF_W-1:0] flags_o,
+    output mismatch_o
 );
 
   localparam SLOTS = 16;
@@ -25,8 +26,6 @@ module tk_trigger_neural #(
   localparam integer OUT_PHASE = `TK_NN_DELAY % `TK_TICK;
   localparam integer OUT_TICKS = `TK_NN_DELAY / `TK_TICK;
   localparam [SLOT_W-1:0] MISSING = {{(SLOT_W - 1) {1'b0}}, 1'b1} << (N_OUT + `TK_NNF_HELD);
-
-  reg [SLOT_W-1:0] ring_reg[0:SLOTS-1];
 
   // Write every tick's slot at its output cycle, and flag a tick that never came as held
   wire out_cycle;
@@ -37,28 +36,42 @@ module tk_trigger_neural #(
   assign out_slot  = timebase_i[`TK_TICK_W+:IDX_W] - OUT_TICKS[IDX_W-1:0];
   assign out_word  = nn_valid_i ? {nn_flags_i, nn_spikes_i} : MISSING;
 
-  integer slot;
+  // Hold the slots triplicated, because one flipped bit would change a decision
+  wire [SLOTS*SLOT_W-1:0] ring;
+  wire [SLOTS-1:0] slot_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        ring_reg[slot] <= MISSING;
-      end
-    end else if (out_cycle) begin
-      ring_reg[out_slot] <= out_word;
+  genvar index;
+  generate
+    for (index = 0; index < SLOTS; index = index + 1) begin : g_slot
+      localparam [IDX_W-1:0] SLOT_INDEX = index;
+
+      tk_tmr_reg #(
+          .WIDTH      (SLOT_W),
+          .RESET_VALUE(MISSING)
+      ) u_slot (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .load_i    (out_cycle && out_slot == SLOT_INDEX),
+          .d_i       (out_word),
+          .q_o       (ring[index*SLOT_W+:SLOT_W]),
+          .mismatch_o(slot_mismatch[index])
+      );
     end
-  end
+  endgenerate
+
+  assign mismatch_o = |slot_mismatch;
 
   // OR the slots from first_i through first_i + span_i
-  reg [ IDX_W-1:0] offset;
+  reg [IDX_W-1:0] offset;
   reg [SLOT_W-1:0] window_word;
+  integer slot;
 
   always @(*) begin
     window_word = {SLOT_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       offset = slot[IDX_W-1:0] - first_i;
       if (offset <= {2'b00, span_i}) begin
-        window_word = window_word | ring_reg[slot];
+        window_word = window_word | ring[slot*SLOT_W+:SLOT_W];
       end
     end
     neural_o = window_word[N_OUT-1:0];
