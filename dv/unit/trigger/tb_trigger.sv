@@ -172,6 +172,19 @@ module tb_trigger;
   int behind_bad = 0;
   bit last_was_bad = 1'b0;
 
+  // Local resets: events caught by one, by decision cycle, and their ages at its start
+  bit through_reset[int];
+  int reset_ages[16];
+  int reset_live = 0;
+  int reset_dead = 0;
+  int reset_starts = 0;
+  bit accept_all = 1'b0;
+
+  // Upsets of one copy of the stage, ring and output triplets
+  bit stage_upsets = 1'b0;
+  int stage_upset_count = 0;
+  int stage_hits[14];
+
   // Stuck state and heartbeat
   bit stuck = 1'b0;
   int stuck_at = -1;
@@ -259,6 +272,14 @@ module tb_trigger;
     for (int e = 0; e < N_ENG; e++) begin
       // The prescale values sit in the counters unit; only the model needs them
       presc_limit[e] = below(presc_max + 1);
+    end
+    if (accept_all) begin
+      // Accept every live event, so its summary and neural vector are compared
+      cfg_enable[0] = 1'b1;
+      cfg_require[31:0] = '0;
+      cfg_forbid[31:0] = '0;
+      presc_limit[0] = 0;
+      cfg_policy = '0;
     end
     $display("[%0d] phase L=%0d W=%0d storm=%0d deadtime=%0d", cycle, latency, window, storm_mode,
              deadtime);
@@ -377,6 +398,21 @@ module tb_trigger;
       bad_pending.delete(n);
     end
 
+    // Note the events open or in flight when a trigger or output unit reset starts
+    if (n >= 1 && ((local_rst && !lrst_h[n-1]) || (osettle_h[n] && !osettle_h[n-1]))) begin
+      reset_starts++;
+      foreach (ev_t0[d]) begin
+        if (ev_t0[d] >= 0) begin
+          through_reset[d] = 1'b1;
+          reset_ages[((n - ev_t0[d]) / 16) % 16]++;
+        end
+      end
+      foreach (close_at[c]) begin
+        through_reset[close_at[c]+lat] = 1'b1;
+        reset_ages[((n - close_at[c]) / 16) % 16]++;
+      end
+    end
+
     // Neural tick outputs at 16k + 60
     nn_valid = 1'b0;
     if (n % 16 == 12 && n >= 60) begin
@@ -399,6 +435,7 @@ module tb_trigger;
 
     // Upsets from outside, one bit at a time
     if (upsets && n % 97 == 0) inject_upset();
+    if (stage_upsets && n % 7 == 3) inject_stage_upset();
 
     // Stuck deadtime: a count above its load in all three copies, placed on a
     // cycle without a decision because the decision of this cycle was taken before
@@ -496,6 +533,11 @@ module tb_trigger;
       fail($sformatf("in_flight %0d, expected %0d events", in_flight, in_flight_model));
 
     // Model state for the next cycle
+    if (exp_decide && through_reset.exists(n)) begin
+      if (cls == `TK_CLASS_DEAD) reset_dead++;
+      else reset_live++;
+      through_reset.delete(n);
+    end
     if (exp_decide) begin
       ev_t0.delete(n);
       ev_summary.delete(n);
@@ -547,6 +589,62 @@ module tb_trigger;
       default: begin
         bitpos = below(8);
         `TB_FLIGHT_LEVEL_COPY[bitpos] = ~`TB_FLIGHT_LEVEL_COPY[bitpos];
+      end
+    endcase
+  endtask
+
+  // Flip one bit of one copy of a triplet
+`define TB_FLIP(path, width) \
+    begin \
+      bitpos = below(width); \
+      case (copy) \
+        0: path.copy0_reg[bitpos] = ~path.copy0_reg[bitpos]; \
+        1: path.copy1_reg[bitpos] = ~path.copy1_reg[bitpos]; \
+        default: path.copy2_reg[bitpos] = ~path.copy2_reg[bitpos]; \
+      endcase \
+    end
+
+  task automatic inject_stage_upset();
+    int copy;
+    int which;
+    int bitpos;
+    copy  = below(3);
+    which = below(14);
+    stage_upset_count++;
+    stage_hits[which]++;
+    case (which)
+      0: `TB_FLIP(dut.u_s1_valid, 1)
+      1: `TB_FLIP(dut.u_s1_data, 18)
+      2: `TB_FLIP(dut.u_s2_valid, 1)
+      3: `TB_FLIP(dut.u_s2_data, 33)
+      4: `TB_FLIP(dut.u_engines.u_s3_valid, 1)
+      5: `TB_FLIP(dut.u_engines.u_s3_engines, 17)
+      6: `TB_FLIP(dut.u_engines.u_s3_data, 33)
+      7: `TB_FLIP(dut.u_engines.u_decision, 5)
+      8: `TB_FLIP(dut.u_engines.u_engine_out, 48)
+      9: `TB_FLIP(dut.u_engines.u_vector_out, 32)
+      10: `TB_FLIP(dut.u_head_valid, 1)
+      11: `TB_FLIP(dut.u_head_t0, 9)
+      12: `TB_FLIP(dut.u_timebase, 9)
+      default: begin
+        case (below(16))
+          0: `TB_FLIP(dut.u_neural.g_slot[0].u_slot, 20)
+          1: `TB_FLIP(dut.u_neural.g_slot[1].u_slot, 20)
+          2: `TB_FLIP(dut.u_neural.g_slot[2].u_slot, 20)
+          3: `TB_FLIP(dut.u_neural.g_slot[3].u_slot, 20)
+          4: `TB_FLIP(dut.u_neural.g_slot[4].u_slot, 20)
+          5: `TB_FLIP(dut.u_neural.g_slot[5].u_slot, 20)
+          6: `TB_FLIP(dut.u_neural.g_slot[6].u_slot, 20)
+          7: `TB_FLIP(dut.u_neural.g_slot[7].u_slot, 20)
+          8: `TB_FLIP(dut.u_neural.g_slot[8].u_slot, 20)
+          9: `TB_FLIP(dut.u_neural.g_slot[9].u_slot, 20)
+          10: `TB_FLIP(dut.u_neural.g_slot[10].u_slot, 20)
+          11: `TB_FLIP(dut.u_neural.g_slot[11].u_slot, 20)
+          12: `TB_FLIP(dut.u_neural.g_slot[12].u_slot, 20)
+          13: `TB_FLIP(dut.u_neural.g_slot[13].u_slot, 20)
+          14: `TB_FLIP(dut.u_neural.g_slot[14].u_slot, 20)
+          default: `TB_FLIP(dut.u_neural.g_slot[15].u_slot, 20)
+        endcase
       end
     endcase
   endtask
@@ -619,6 +717,54 @@ module tb_trigger;
       disturb = 1'b1;
       run_phase(192, 1, 3000, 300, 1'b1, 0, 1);
       if (stuck_recoveries != 3) fail("expected three recoveries");
+    end else if (test_name == "trigger_local_reset") begin
+      // Trigger and output unit resets with events in flight at every age, at
+      // each latency corner, with ticks arriving during the resets
+      disturb = 1'b0;
+      foreach (lat_list[i]) begin
+        for (int round = 0; round < 6; round++) begin
+          accept_all = round % 2 == 0;
+          fork
+            run_phase(lat_list[i], 1 + below(8), 1200, 120, 1'b0, 0, 2);
+            begin
+              repeat (300 + below(200)) @(posedge clk);
+              if (round % 3 == 2) begin
+                olrst_left   = 16;
+                osettle_left = 16 + 128;
+              end else begin
+                lrst_left   = 16;
+                settle_left = 16 + 128;
+              end
+              repeat (200 + below(100)) @(posedge clk);
+              if (round % 3 == 1) begin
+                lrst_left   = 16;
+                settle_left = 16 + 128;
+              end
+            end
+          join
+        end
+      end
+      accept_all = 1'b0;
+      disturb = 1'b1;
+      run_phase(255, 1, 3000, 0, 1'b1, 0, 2);
+      $display("[%0d] %0d reset starts, %0d events caught, %0d decided live and %0d DEAD", cycle,
+               reset_starts, reset_live + reset_dead, reset_live, reset_dead);
+      for (int b = 0; b < 16; b++) begin
+        if (reset_ages[b] == 0) fail($sformatf("no event aged %0d to %0d at a reset start", 16 * b, 16 * b + 15));
+      end
+      if (reset_live < 50 || reset_dead < 50) fail("too few events decided live or DEAD after a reset");
+    end else if (test_name == "trigger_stage_upset") begin
+      // One copy of a stage, ring or output triplet upset every seven cycles
+      stage_upsets = 1'b1;
+      disturb = 1'b0;
+      accept_all = 1'b1;
+      run_phase(192, 4, 5000, 0, 1'b1, 0, 3);
+      accept_all = 1'b0;
+      disturb = 1'b1;
+      run_phase(255, 1, 6000, 0, 1'b1, 3, 3);
+      run_phase(96, 16, 6000, 250, 1'b0, 5, 2);
+      $display("[%0d] %0d stage upsets", cycle, stage_upset_count);
+      for (int w = 0; w < 14; w++) if (stage_hits[w] == 0) fail($sformatf("upset target %0d never hit", w));
     end else if (test_name == "trigger_upset") begin
       upsets  = 1'b1;
       disturb = 1'b0;
@@ -640,7 +786,8 @@ module tb_trigger;
     if (upsets && corrected_heads < 10) fail("upsets never reached a head entry");
     if (two_apart == 0) fail("no decisions two cycles apart");
     // The class and storm checks belong to the traffic tests
-    if (test_name == "trigger_latency" || test_name == "trigger_upset" || test_name == "trigger_random")
+    if (test_name == "trigger_latency" || test_name == "trigger_upset" || test_name == "trigger_random" ||
+        test_name == "trigger_stage_upset")
       for (int c = 0; c < 5; c++) if (class_seen[c] == 0) fail($sformatf("class %0d never seen", c));
     if (test_name == "trigger_latency" || test_name == "trigger_upset")
       if (max_in_flight < 120) fail($sformatf("storm reached only %0d in flight", max_in_flight));

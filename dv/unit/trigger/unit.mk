@@ -3,7 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
-TRIGGER_TESTS := trigger_latency trigger_upset trigger_random trigger_flight_ecc trigger_stuck
+TRIGGER_TESTS := trigger_latency trigger_upset trigger_random trigger_flight_ecc trigger_stuck \
+	trigger_local_reset trigger_stage_upset
 TESTS += $(TRIGGER_TESTS)
 
 TRIGGER_RTL := rtl/tk_trigger.v rtl/tk_trigger_neural.v rtl/tk_trigger_deadtime.v rtl/tk_trigger_engines.v \
