@@ -4,8 +4,8 @@ BUILD ?= build
 SBY ?= sby
 
 # Longest first, so that they start first
-FORMAL_PROOFS := decision_latency flight_fifo flight_code flight_fifo_bmc decision_latency_bmc \
-	atomic_commit live_dead watchdog_progress tmr_upset
+FORMAL_PROOFS := flight_fifo_bmc decision_latency_bmc flight_fifo decision_latency flight_code \
+	atomic_commit live_dead flight_fill_cover watchdog_progress tmr_upset
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_KNOWN ?= dv/known_failures.txt
 FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla timeout
@@ -15,12 +15,8 @@ FORMAL_CORES := $(shell nproc 2>/dev/null || echo 1)
 FORMAL_JOBS ?= $(FORMAL_CORES)
 FORMAL_JOBS_RUN = $(shell echo $$(( $(FORMAL_JOBS) < $(FORMAL_CORES) ? $(FORMAL_JOBS) : $(FORMAL_CORES) )))
 
-# Time limits. The undecided unbounded trigger proofs get a short one, because they are
-# known failures and would otherwise hold a core for the whole limit.
+# Time limit of each proof
 FORMAL_TIMEOUT ?= 900
-FORMAL_UNDECIDED := decision_latency flight_fifo flight_code
-FORMAL_UNDECIDED_TIMEOUT ?= 180
-formal_timeout = $(if $(filter $(1),$(FORMAL_UNDECIDED)),$(FORMAL_UNDECIDED_TIMEOUT),$(FORMAL_TIMEOUT))
 
 .PHONY: formal formal-run formal-tools $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -65,10 +61,10 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mode=$$(sed -n 's/^mode *//p' formal/$*/$*.sby); depth=$$(sed -n 's/^depth *//p' formal/$*/$*.sby); \
 	if [ "$$mode" = prove ]; then scope=unbounded; else scope="bounded, depth $$depth cycles"; fi; \
 	rm -rf $(FORMAL_DIR)/$*; start=$$(date +%s); \
-	timeout $(call formal_timeout,$*) $(SBY) -f -d $(FORMAL_DIR)/$* formal/$*/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* formal/$*/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	status=$$(awk 'NR == 1 {print $$1}' $(FORMAL_DIR)/$*/status 2>/dev/null); \
 	if [ $$rc -eq 0 ] && [ "$$status" = PASS ]; then line="PASS $*: $$scope, $$seconds s"; \
-	elif [ $$rc -eq 124 ]; then line="FAIL $*: timed out after $(call formal_timeout,$*) s ($$scope)"; \
+	elif [ $$rc -eq 124 ]; then line="FAIL $*: timed out after $(FORMAL_TIMEOUT) s ($$scope)"; \
 	else line="FAIL $*: $${status:-ERROR} (sby exit $$rc, $$scope, $$seconds s)"; fi; \
 	echo "$$line" > $(FORMAL_DIR)/$*.result; echo "formal: $$line"

@@ -5,10 +5,14 @@
 module trigger_bmc_harness #(
     parameter N_ENG = `TK_N_ENG,
     parameter N_OUT = `TK_N_OUT,
+    parameter FLIGHT_DEPTH = `TK_FLIGHT_DEPTH,
+    parameter LATENCY_MIN = `TK_LAT_MIN,
+    parameter LATENCY_MAX = `TK_LAT_MAX,
     parameter [`TK_LAT_W-1:0] LATENCY = 8'd96,
     parameter [`TK_WIN_W-1:0] WINDOW = 6'd1,
     parameter CHECK_DECISION = 1,
-    parameter CHECK_FLIGHT = 0
+    parameter CHECK_FLIGHT = 0,
+    parameter COVER_LEVEL = 0
 ) (
     input clk,
     input evt_fire,
@@ -121,8 +125,11 @@ module trigger_bmc_harness #(
   wire heartbeat;
 
   tk_trigger #(
-      .N_ENG(N_ENG),
-      .N_OUT(N_OUT)
+      .N_ENG       (N_ENG),
+      .N_OUT       (N_OUT),
+      .FLIGHT_DEPTH(FLIGHT_DEPTH),
+      .LATENCY_MIN (LATENCY_MIN),
+      .LATENCY_MAX (LATENCY_MAX)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -198,6 +205,15 @@ module trigger_bmc_harness #(
       // Decide only an outstanding event
       always @(posedge clk) begin
         if (rst_n) a_decide_outstanding : assert (!decide_stb || outstanding_reg != 8'd0);
+      end
+    end
+  endgenerate
+
+  // Reach the given queue level inside the bound
+  generate
+    if (COVER_LEVEL != 0) begin : g_fill
+      always @(posedge clk) begin
+        if (rst_n) c_fill : cover (u_dut.flight_level == COVER_LEVEL);
       end
     end
   endgenerate

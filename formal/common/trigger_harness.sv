@@ -5,8 +5,9 @@
 module trigger_harness #(
     parameter N_ENG = `TK_N_ENG,
     parameter N_OUT = `TK_N_OUT,
-    parameter [`TK_LAT_W-1:0] LATENCY_MIN = `TK_LAT_MIN,
-    parameter [`TK_LAT_W-1:0] LATENCY_MAX = `TK_LAT_MAX,
+    parameter FLIGHT_DEPTH = `TK_FLIGHT_DEPTH,
+    parameter LATENCY_MIN = `TK_LAT_MIN,
+    parameter LATENCY_MAX = `TK_LAT_MAX,
     parameter [`TK_WIN_W-1:0] WINDOW_MIN = 6'd1,
     parameter [`TK_WIN_W-1:0] WINDOW_MAX = `TK_WIN_MAX,
     parameter PART = 2
@@ -32,18 +33,20 @@ module trigger_harness #(
     input [N_ENG*`TK_COND_W-1:0] eng_forbid,
     input [`TK_FLAG_W-1:0] policy,
     input [`TK_DEADTIME_W-1:0] deadtime,
-    input [`TK_T0_W-1:0] probe
+    input [`TK_TIMEBASE_W-1:0] probe
 );
 
   `include "tk_secded_width.vh"
 
-  localparam T0_W = `TK_T0_W;
+  // Queue and t0 widths as the trigger derives them
+  localparam AGE_W = $clog2(LATENCY_MAX + 1) + 1;
+  localparam T0_W = AGE_W > `TK_TICK_W + 4 ? AGE_W : `TK_TICK_W + 4;
   localparam SUM_W = `TK_FE_SUM_W;
   localparam ENTRY_W = T0_W + SUM_W;
   localparam CODE_W = ENTRY_W + tk_secded_chk_w(ENTRY_W);
-  localparam DEPTH = 128;
-  localparam PTR_W = 7;
-  localparam LEVEL_W = 8;
+  localparam DEPTH = FLIGHT_DEPTH;
+  localparam PTR_W = $clog2(DEPTH);
+  localparam LEVEL_W = $clog2(DEPTH + 1);
   localparam SUM10_W = 10;
   localparam GAP_W = 7;
   localparam GAP_MAX = 7'd127;
@@ -67,6 +70,7 @@ module trigger_harness #(
   end
 
   wire [T0_W-1:0] now = timebase_reg[T0_W-1:0];
+  wire [T0_W-1:0] probe_t0 = probe[T0_W-1:0];
 
   // Hold the configuration and the probe after the first cycle
   reg [`TK_LAT_W-1:0] latency_reg;
@@ -76,7 +80,7 @@ module trigger_harness #(
   reg [N_ENG*`TK_COND_W-1:0] eng_forbid_reg;
   reg [`TK_FLAG_W-1:0] policy_reg;
   reg [`TK_DEADTIME_W-1:0] deadtime_reg;
-  reg [T0_W-1:0] probe_reg;
+  reg [`TK_TIMEBASE_W-1:0] probe_reg;
 
   always @(posedge clk) begin
     latency_reg <= latency;
@@ -90,7 +94,7 @@ module trigger_harness #(
   end
 
   always @(*) begin
-    assume (latency >= LATENCY_MIN && latency <= LATENCY_MAX);
+    assume (latency >= LATENCY_MIN[`TK_LAT_W-1:0] && latency <= LATENCY_MAX[`TK_LAT_W-1:0]);
     assume (window >= WINDOW_MIN && window <= WINDOW_MAX);
     if (!first_reg) begin
       assume (latency == latency_reg);
@@ -133,8 +137,11 @@ module trigger_harness #(
   wire heartbeat;
 
   tk_trigger #(
-      .N_ENG(N_ENG),
-      .N_OUT(N_OUT)
+      .N_ENG       (N_ENG),
+      .N_OUT       (N_OUT),
+      .FLIGHT_DEPTH(FLIGHT_DEPTH),
+      .LATENCY_MIN (LATENCY_MIN),
+      .LATENCY_MAX (LATENCY_MAX)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -188,7 +195,8 @@ module trigger_harness #(
 
   wire [SUM10_W-1:0] window_wide = {{(SUM10_W - `TK_WIN_W) {1'b0}}, window};
   wire [SUM10_W-1:0] gap_wide = {{(SUM10_W - GAP_W) {1'b0}}, gap_reg};
-  wire [T0_W-1:0] due_age = {1'b0, latency - LEAD};
+  wire [`TK_LAT_W-1:0] due_lat = latency - LEAD;
+  wire [T0_W-1:0] due_age = {{(T0_W - `TK_LAT_W) {1'b0}}, due_lat};
   wire [T0_W-1:0] window_t0 = {{(T0_W - `TK_WIN_W) {1'b0}}, window};
 
   // Age of the youngest possible entry, from the cycles since the last event
@@ -270,7 +278,7 @@ module trigger_harness #(
           (is_head || used_reg[PREVIOUS]));
       assign slot_code_ok[i] = !used || code == code_good;
       assign slot_age[i*T0_W+:T0_W] = age;
-      assign slot_probe[i] = used && t0 == probe;
+      assign slot_probe[i] = used && t0 == probe_t0;
     end
 
     // Each entry is young enough, not overdue, older than the next by the event spacing, and
@@ -354,12 +362,12 @@ module trigger_harness #(
   generate
     if (PART >= 2) begin : g_decision
       reg seen_reg;
-      wire [T0_W-1:0] probe_age = now - probe;
-      wire [T0_W-1:0] latency_t0 = {1'b0, latency};
+      wire [T0_W-1:0] probe_age = now - probe_t0;
+      wire [T0_W-1:0] latency_t0 = {{(T0_W - `TK_LAT_W) {1'b0}}, latency};
 
       always @(posedge clk) begin
         if (!rst_n) seen_reg <= 1'b0;
-        else if (evt_valid && evt_t0[T0_W-1:0] == probe) seen_reg <= 1'b1;
+        else if (evt_valid && evt_t0[T0_W-1:0] == probe_t0) seen_reg <= 1'b1;
         else if (probe_age == latency_t0) seen_reg <= 1'b0;
       end
 
@@ -376,7 +384,7 @@ module trigger_harness #(
           a_seen_age :
           assert final (!seen_reg || (probe_age > window_t0 && probe_age <= latency_t0));
           a_seen_push :
-          assert final (probe_age != window_t0 + 1'b1 || seen_reg == (push_valid && push_t0 == probe));
+          assert final (probe_age != window_t0 + 1'b1 || seen_reg == (push_valid && push_t0 == probe_t0));
           a_seen_slot : assert final (slot_probe == 0 || seen_reg);
           a_seen_queued :
           assert final (!seen_reg || probe_age <= window_t0 + 1'b1 || probe_age > due_age ||

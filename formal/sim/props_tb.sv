@@ -38,7 +38,8 @@ module props_tb;
   reg [2*N_ENG*`TK_COND_W-1:0] eng_forbid;
   reg [2*`TK_FLAG_W-1:0] policy;
   reg [2*`TK_DEADTIME_W-1:0] deadtime;
-  reg [2*`TK_T0_W-1:0] probe;
+  reg [2*`TK_TIMEBASE_W-1:0] probe;
+  reg [`TK_TIMEBASE_W-1:0] proof_probe;
 
   genvar k;
   generate
@@ -69,10 +70,44 @@ module props_tb;
           .eng_forbid    (eng_forbid[k*N_ENG*`TK_COND_W+:N_ENG*`TK_COND_W]),
           .policy        (policy[k*`TK_FLAG_W+:`TK_FLAG_W]),
           .deadtime      (deadtime[k*`TK_DEADTIME_W+:`TK_DEADTIME_W]),
-          .probe         (probe[k*`TK_T0_W+:`TK_T0_W])
+          .probe         (probe[k*`TK_TIMEBASE_W+:`TK_TIMEBASE_W])
       );
     end
   endgenerate
+
+  // Trigger at the proof size of its queue and latency range, with the most events in flight
+  trigger_harness #(
+      .N_ENG       (N_ENG),
+      .N_OUT       (N_OUT),
+      .FLIGHT_DEPTH(8),
+      .LATENCY_MIN (12),
+      .LATENCY_MAX (20),
+      .WINDOW_MAX  (6'd5),
+      .PART        (3)
+  ) u_proof_trigger (
+      .clk           (clk),
+      .evt_fire      (evt_fire[1]),
+      .evt_summary   (evt_summary[`TK_FE_SUM_W+:`TK_FE_SUM_W]),
+      .local_rst     (local_rst_in[1]),
+      .settle        (settle[1]),
+      .out_settle    (out_settle[1]),
+      .busy          (busy[1]),
+      .commit_inhibit(commit_inhibit[1]),
+      .unit_inhibit  (unit_inhibit[1]),
+      .msg_room      (msg_room[1]),
+      .nn_valid      (nn_valid[1]),
+      .nn_spikes     (nn_spikes[N_OUT+:N_OUT]),
+      .nn_flags      (nn_flags[`TK_NNF_W+:`TK_NNF_W]),
+      .presc_pass    (presc_pass[N_ENG+:N_ENG]),
+      .latency       (8'd20),
+      .window        (6'd1),
+      .eng_enable    (eng_enable[N_ENG+:N_ENG]),
+      .eng_require   (eng_require[N_ENG*`TK_COND_W+:N_ENG*`TK_COND_W]),
+      .eng_forbid    (eng_forbid[N_ENG*`TK_COND_W+:N_ENG*`TK_COND_W]),
+      .policy        (policy[`TK_FLAG_W+:`TK_FLAG_W]),
+      .deadtime      (deadtime[`TK_DEADTIME_W+:`TK_DEADTIME_W]),
+      .probe         (proof_probe)
+  );
 
   // Watchdogs with timeouts of 1, 2 and two random values
   reg [N_WATCH-1:0] heartbeat;
@@ -241,6 +276,7 @@ module props_tb;
     latency = {8'd255, 8'(`TK_LAT_MIN + $urandom % (`TK_LAT_MAX - `TK_LAT_MIN + 1))};
     window = {6'd1, 6'(1 + $urandom % `TK_WIN_MAX)};
     probe = {$urandom, $urandom};
+    proof_probe = $urandom;
     eng_enable = {$urandom, $urandom};
     for (i = 0; i < 2 * N_ENG; i = i + 1) begin
       eng_require[i*`TK_COND_W+:`TK_COND_W] = $urandom & $urandom & $urandom;
@@ -386,15 +422,15 @@ module props_tb;
   end
 
   // Count what the run exercised, so a quiet run cannot pass
-  integer decisions[0:1];
-  integer peak_level[0:1];
+  integer decisions[0:2];
+  integer peak_level[0:2];
   integer watch_resets[0:N_WATCH-1];
   integer upsets;
   integer snapshots;
   integer active_changes;
 
   initial begin
-    for (i = 0; i < 2; i = i + 1) begin
+    for (i = 0; i < 3; i = i + 1) begin
       decisions[i]  = 0;
       peak_level[i] = 0;
     end
@@ -411,6 +447,9 @@ module props_tb;
       peak_level[0] = g_trigger[0].u_harness.level;
     if (g_trigger[1].u_harness.rst_n && g_trigger[1].u_harness.level > peak_level[1])
       peak_level[1] = g_trigger[1].u_harness.level;
+    if (u_proof_trigger.decide_stb) decisions[2] = decisions[2] + 1;
+    if (u_proof_trigger.rst_n && u_proof_trigger.level > peak_level[2])
+      peak_level[2] = u_proof_trigger.level;
     if (g_watch[0].u_harness.rst_rise) watch_resets[0] = watch_resets[0] + 1;
     if (g_watch[1].u_harness.rst_rise) watch_resets[1] = watch_resets[1] + 1;
     if (g_watch[2].u_harness.rst_rise) watch_resets[2] = watch_resets[2] + 1;
@@ -432,11 +471,14 @@ module props_tb;
 
     $display("props_tb: decisions %0d and %0d, peak queue level %0d and %0d", decisions[0],
              decisions[1], peak_level[0], peak_level[1]);
+    $display("props_tb: proof-size trigger decisions %0d, peak queue level %0d of 8", decisions[2],
+             peak_level[2]);
     $display("props_tb: watchdog resets %0d %0d %0d %0d, register upsets %0d, snapshots %0d",
              watch_resets[0], watch_resets[1], watch_resets[2], watch_resets[3], upsets, snapshots);
     $display("props_tb: active configuration changes %0d", active_changes);
 
-    if (decisions[0] < 10 || decisions[1] < 100 || peak_level[1] < 120 || watch_resets[3] == 0 ||
+    if (decisions[0] < 10 || decisions[1] < 100 || peak_level[1] < 120 || decisions[2] < 100 ||
+        peak_level[2] < 7 || watch_resets[3] == 0 ||
         watch_resets[0] < 10 || upsets < 100 || snapshots < 10 || active_changes < 5) begin
       $display("FAIL formal_props_teamsim: the run did not reach every property");
     end else begin
