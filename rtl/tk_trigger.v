@@ -334,6 +334,7 @@ module tk_trigger #(
   // Track deadtime, busy and dead cycles
   wire event_dead;
   wire deadtime_legal;
+  wire deadtime_mismatch;
 
   tk_trigger_deadtime u_deadtime (
       .clk             (clk),
@@ -349,7 +350,8 @@ module tk_trigger #(
       .cfg_deadtime_i  (cfg_deadtime_i),
       .event_dead_o    (event_dead),
       .cycle_dead_o    (cycle_dead_o),
-      .legal_o         (deadtime_legal)
+      .legal_o         (deadtime_legal),
+      .mismatch_o      (deadtime_mismatch)
   );
 
   // Run engines, prescale and class in stages 3 and 4
@@ -429,7 +431,8 @@ module tk_trigger #(
 
   assign heartbeat_o = beat;
   assign tmr_mismatch_o = push_mismatch | head_mismatch | head_t0_mismatch | timebase_mismatch |
-      s1_mismatch | s2_mismatch | flight_fault_mismatch | beat_mismatch;
+      s1_mismatch | s1_data_mismatch | ring_mismatch | s2_mismatch | s2_data_mismatch |
+      deadtime_mismatch | engines_mismatch | flight_fault_mismatch | beat_mismatch;
 
   // Leave the queue level and the error flags to the bound checker
   wire unused_status = ^{
@@ -444,11 +447,7 @@ module tk_trigger #(
     head_single_err,
     flight_single_err,
     flight_uncorr,
-    flight_entry[SUM_W-1:0],
-    s1_data_mismatch,
-    ring_mismatch,
-    s2_data_mismatch,
-    engines_mismatch
+    flight_entry[SUM_W-1:0]
   };
 
 endmodule

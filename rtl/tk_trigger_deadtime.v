@@ -18,7 +18,8 @@ module tk_trigger_deadtime (
 
     output event_dead_o,
     output cycle_dead_o,
-    output legal_o
+    output legal_o,
+    output mismatch_o
 );
 
   localparam DT_W = `TK_DEADTIME_W;
@@ -90,7 +91,6 @@ module tk_trigger_deadtime (
       commit_inhibit_i || unit_inhibit_i || unit_dead;
 
   assign legal_o = count_legal;
-
-  wire unused_mismatch = control_mismatch;
+  assign mismatch_o = control_mismatch;
 
 endmodule
