@@ -48,10 +48,7 @@ module tb_trigger;
   wire in_flight;
   wire flight_ecc_fault;
   wire heartbeat;
-  // Corrected upsets are counted at the top level
-  /* verilator lint_off UNUSEDSIGNAL */
   wire tmr_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always #5 clk = ~clk;
 
@@ -189,6 +186,8 @@ module tb_trigger;
   bit stage_upsets = 1'b0;
   int stage_upset_count = 0;
   int stage_hits[14];
+  bit stage_flip_now = 1'b0;
+  int mismatch_cycles = 0;
 
   // Stuck state and heartbeat
   bit stuck = 1'b0;
@@ -440,7 +439,8 @@ module tb_trigger;
 
     // Upsets from outside, one bit at a time
     if (upsets && n % 97 == 0) inject_upset();
-    if (stage_upsets && n % 7 == 3) inject_stage_upset();
+    stage_flip_now = stage_upsets && n % 7 == 3;
+    if (stage_flip_now) inject_stage_upset();
 
     // Stuck deadtime: a count above its load in all three copies, placed on a
     // cycle without a decision because the decision of this cycle was taken before
@@ -513,6 +513,12 @@ module tb_trigger;
         unit_inhibit || local_rst || settle || out_settle;
     if (n >= 4 && cycle_dead !== exp_dead)
       fail($sformatf("cycle_dead %0d, expected %0d", cycle_dead, exp_dead));
+
+    // Flag a triplet mismatch exactly in the cycles with a flipped copy. The
+    // queue pointer copies report nothing, and deposits hit all three copies.
+    if (tmr_mismatch) mismatch_cycles++;
+    if (n >= 1 && tmr_mismatch !== stage_flip_now)
+      fail($sformatf("tmr_mismatch %0d, expected %0d", tmr_mismatch, stage_flip_now));
 
     // One fault report per uncorrectable entry, the cycle after it reaches the head
     if (flight_ecc_fault) faults_seen++;
@@ -768,7 +774,8 @@ module tb_trigger;
       disturb = 1'b1;
       run_phase(255, 1, 6000, 0, 1'b1, 3, 3);
       run_phase(96, 16, 6000, 250, 1'b0, 5, 2);
-      $display("[%0d] %0d stage upsets", cycle, stage_upset_count);
+      $display("[%0d] %0d stage upsets, %0d mismatch cycles", cycle, stage_upset_count, mismatch_cycles);
+      if (mismatch_cycles != stage_upset_count) fail("mismatch cycles differ from the upsets");
       for (int w = 0; w < 14; w++) if (stage_hits[w] == 0) fail($sformatf("upset target %0d never hit", w));
     end else if (test_name == "trigger_upset") begin
       upsets  = 1'b1;
