@@ -234,7 +234,6 @@ module props_tb;
       .fault_level_i         ('0),
       .fault_overflow_i      ('0),
       .wd_reset_count_i      ('0),
-      .upset_count_i         ('0),
       .masklog_valid_i       ('0),
       .masklog_readout_i     ('0),
       .masklog_new_mask_i    ('0),
