@@ -343,7 +343,8 @@ NEURAL_HELD         the neural path was held for tick k, or a neural unit was in
 A row with an uncorrectable error contributes nothing to the sums. Its core
 (or output neuron) is invalid until the host rewrites that row. While the
 neural path is held, every membrane and refractory count is cleared, and the
-outputs are zero. A commit flush clears them too.
+outputs are zero. A commit flush clears them too, and holds the ticks that are
+in flight (see below).
 
 The output of tick k is available to the decision at cycle 16k + 60. The first
 output after reset is that of tick 0, at cycle 60.
@@ -354,8 +355,30 @@ or the unit is in local reset or settling, while the unit computes it: cycles
 encoder, a tick is held when the path is held, or the encoder is in local reset
 or settling, in any cycle of the tick, and in every such cycle the pending
 counts are cleared and hits are ignored. A held tick gives zero spikes and
-clears the membranes and refractory counts. A flush clears them without
-flagging the tick.
+clears the membranes and refractory counts at its update. Its other flags are
+set as for any tick.
+
+A commit flush at cycle f clears every membrane and refractory count, and holds
+every tick whose input was complete before f and whose update is not before f.
+In layer 1 these are the ticks k with 16k + 16 <= f <= 16k + 37. In layer 2
+they are the ticks k with 16k + 16 <= f <= 16k + 57, whose outputs are handed
+over at the cycles f + 3 to f + 44, so every output in that range is zero with
+NEURAL_HELD. With f = 16m + q (0 <= q <= 15) the held ticks are:
+
+=========  ===================  ========================
+q          Layer-1 ticks        Layer-2 ticks
+=========  ===================  ========================
+0 to 5     m - 2 and m - 1      m - 3, m - 2 and m - 1
+6 to 9     m - 1                m - 3, m - 2 and m - 1
+10 to 15   m - 1                m - 2 and m - 1
+=========  ===================  ========================
+
+In the encoder, the flush cycle clears every pending count and ignores its
+hits without counting them, and if f is the last cycle of a tick, that tick
+has no spikes. The encoder does not flag a tick for a flush. So tick m and
+every later tick is built from hits after f only, and starts from membranes as
+after reset. The window of an event that opens at f + 129 or later holds only
+such ticks, and the held ticks lie in the window of no event.
 
 Weight rows
 ~~~~~~~~~~~
@@ -384,6 +407,21 @@ A double-bit error makes the row uncorrectable. A row marked uncorrectable
 contributes nothing and is not written back until the host rewrites it. Each
 newly marked row is counted once and raises one WEIGHT_ECC fault, and rows
 newly marked in the same cycle share one fault.
+
+The control of the neural path is triplicated: the host port of each layer
+with its request and target, the address and write enable of every weight
+memory, the slot of its pending write-back, the tick sequencers and schedules
+of the spike encoder and both layers, the per-tick flags and the error counts.
+A single upset in any of them is corrected in the next cycle and changes no
+row, spike, flag or count. The write data of the host port, the
+memory write word and the pending write-back are held as SEC-DED words, so an
+upset in one of them is stored as a single-bit error of that row, which is
+corrected when the row is read, written back and counted as a correction. An
+upset in the register that takes a row from its memory is handled the same
+way. An upset in the read data or read status register of a host port changes
+that one read only. The spike vectors, accumulators, membranes, refractory
+counts and decoded rows are not protected, so an upset in one of them can
+change the spikes of the following ticks without a flag.
 
 Decision
 ~~~~~~~~
