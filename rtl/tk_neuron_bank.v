@@ -19,7 +19,8 @@ module tk_neuron_bank #(
     output row_marked_o,
     output marked_o,
     output corrected_o,
-    output new_mark_o
+    output new_mark_o,
+    output mismatch_o
 );
 
   localparam DW = `TK_ROW_DATA_W;
@@ -28,9 +29,10 @@ module tk_neuron_bank #(
   localparam AW = $clog2(`TK_MACRO_DEPTH);
   localparam [AW-SW-1:0] BANK_SELECT = {(AW - SW) {1'b0}};
 
-  // Macro port registers
-  reg we_reg;
-  reg [SW-1:0] addr_reg;
+  // Macro port registers. The write enable and address are triplicated, because an upset in
+  // either would write a stale or misplaced row that passes ECC. The write word is a code word.
+  wire we_reg;
+  wire [SW-1:0] addr_reg;
   reg [`TK_ROW_W-1:0] wdata_reg;
   wire [`TK_ROW_W-1:0] ram_rdata;
 
@@ -69,22 +71,34 @@ module tk_neuron_bank #(
   );
 
   reg [DW-1:0] data_reg;
-  reg single_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      data_reg   <= {DW{1'b0}};
-      single_reg <= 1'b0;
+      data_reg <= {DW{1'b0}};
     end else begin
-      data_reg   <= dec_data;
-      single_reg <= dec_single && !init_i;
+      data_reg <= dec_data;
     end
   end
+
+  // Triplicate the correctable flag, because an upset would count a false correction
+  wire single_reg;
+  wire single_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_single (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (dec_single && !init_i),
+      .q_o       (single_reg),
+      .mismatch_o(single_mismatch)
+  );
 
   // Triplicate the uncorrectable flag, the row marks and the mark pulse, because an upset in
   // any of them would log a false WEIGHT_ECC or leave the row marked until the host rewrites it
   wire double_reg;
-  wire unused_double_mismatch;
+  wire double_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(1)
@@ -94,7 +108,7 @@ module tk_neuron_bank #(
       .load_i    (1'b1),
       .d_i       (dec_double && !init_i),
       .q_o       (double_reg),
-      .mismatch_o(unused_double_mismatch)
+      .mismatch_o(double_mismatch)
   );
 
   // Re-encode the corrected row for write-back
@@ -122,7 +136,7 @@ module tk_neuron_bank #(
   wire dec_row_used = ({1'b0, dec_slot_i} < ROWS_USED);
   wire row_marked = mark_reg[dec_slot_i];
   wire mark_set = double_reg && dec_row_used && !row_marked;
-  wire unused_mark_mismatch;
+  wire mark_mismatch;
 
   integer r;
 
@@ -146,42 +160,67 @@ module tk_neuron_bank #(
       .load_i    (1'b1),
       .d_i       (mark_next),
       .q_o       (mark_reg),
-      .mismatch_o(unused_mark_mismatch)
+      .mismatch_o(mark_mismatch)
   );
 
-  // Hold one corrected row for its slot in the next tick, unless the row is marked
-  reg scrub_valid_reg;
-  reg [SW-1:0] scrub_slot_reg;
+  // Hold one corrected row for its slot in the next tick, unless the row is marked. The valid
+  // flag and slot are triplicated, because an upset would write the row back stale or into
+  // another slot. The held row is a code word.
+  wire scrub_valid_reg;
+  wire [SW-1:0] scrub_slot_reg;
   reg [CODE_W-1:0] scrub_code_reg;
   wire scrub_hit = scrub_valid_reg && (scrub_slot_reg == slot_next_i);
   wire scrub_load = single_reg && !double_reg && !row_marked && (!scrub_valid_reg || scrub_hit);
+  reg scrub_valid_next;
+  wire scrub_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n || local_rst_i) begin
-      scrub_valid_reg <= 1'b0;
+  always @* begin
+    if (local_rst_i) begin
+      scrub_valid_next = 1'b0;
     end else if (scrub_load) begin
-      scrub_valid_reg <= 1'b1;
+      scrub_valid_next = 1'b1;
     end else if (scrub_hit) begin
-      scrub_valid_reg <= 1'b0;
+      scrub_valid_next = 1'b0;
+    end else begin
+      scrub_valid_next = scrub_valid_reg;
     end
   end
 
+  tk_tmr_reg #(
+      .WIDTH(SW + 1)
+  ) u_scrub (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({scrub_valid_next, scrub_load ? dec_slot_i : scrub_slot_reg}),
+      .q_o       ({scrub_valid_reg, scrub_slot_reg}),
+      .mismatch_o(scrub_mismatch)
+  );
+
   always @(posedge clk) begin
     if (scrub_load) begin
-      scrub_slot_reg <= dec_slot_i;
       scrub_code_reg <= fixed_code;
     end
   end
 
   // Drive the macro: init, host write, then write-back
+  wire port_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(SW + 1)
+  ) u_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({init_i || host_go_i || scrub_hit, slot_next_i}),
+      .q_o       ({we_reg, addr_reg}),
+      .mismatch_o(port_mismatch)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      we_reg <= 1'b0;
-      addr_reg <= {SW{1'b0}};
       wdata_reg <= {`TK_ROW_W{1'b0}};
     end else begin
-      we_reg   <= init_i || host_go_i || scrub_hit;
-      addr_reg <= slot_next_i;
       if (init_i) begin
         wdata_reg <= {1'b0, zero_code};
       end else if (host_go_i) begin
@@ -193,17 +232,21 @@ module tk_neuron_bank #(
   end
 
   // Event pulses for the counters
-  reg  corrected_reg;
+  wire corrected_reg;
   wire new_mark_reg;
-  wire unused_new_mark_mismatch;
+  wire corrected_mismatch;
+  wire new_mark_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      corrected_reg <= 1'b0;
-    end else begin
-      corrected_reg <= scrub_load;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_corrected (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (scrub_load),
+      .q_o       (corrected_reg),
+      .mismatch_o(corrected_mismatch)
+  );
 
   tk_tmr_reg #(
       .WIDTH(1)
@@ -213,8 +256,20 @@ module tk_neuron_bank #(
       .load_i    (1'b1),
       .d_i       (mark_set),
       .q_o       (new_mark_reg),
-      .mismatch_o(unused_new_mark_mismatch)
+      .mismatch_o(new_mark_mismatch)
   );
+
+  // Gather the triplet mismatches
+  reg mismatch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mismatch_reg <= 1'b0;
+    end else begin
+      mismatch_reg <= single_mismatch || double_mismatch || mark_mismatch || scrub_mismatch ||
+          port_mismatch || corrected_mismatch || new_mark_mismatch;
+    end
+  end
 
   // The stored word leaves its top bit zero
   wire unused_top = ram_rdata[`TK_ROW_W-1];
@@ -226,5 +281,6 @@ module tk_neuron_bank #(
   assign marked_o = |mark_reg;
   assign corrected_o = corrected_reg;
   assign new_mark_o = new_mark_reg;
+  assign mismatch_o = mismatch_reg;
 
 endmodule

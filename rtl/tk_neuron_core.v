@@ -28,7 +28,8 @@ module tk_neuron_core #(
     output invalid_o,
     output uncorr_o,
     output [2:0] corrected_o,
-    output [2:0] new_mark_o
+    output [2:0] new_mark_o,
+    output mismatch_o
 );
 
   localparam NB = `TK_L1_MACROS;
@@ -70,6 +71,7 @@ module tk_neuron_core #(
   wire [NB-1:0] bank_corrected;
   wire [NB-1:0] bank_new_mark;
   wire [NB-1:0] bank_active;
+  wire [NB-1:0] bank_mismatch;
   reg [NB*N_NPC*WW-1:0] gated_reg;
 
   genvar m;
@@ -94,7 +96,8 @@ module tk_neuron_core #(
           .row_marked_o(bank_row_marked[m]),
           .marked_o    (bank_marked[m]),
           .corrected_o (bank_corrected[m]),
-          .new_mark_o  (bank_new_mark[m])
+          .new_mark_o  (bank_new_mark[m]),
+          .mismatch_o  (bank_mismatch[m])
       );
 
       // Gate the weights by the source spike
@@ -191,6 +194,7 @@ module tk_neuron_core #(
   assign uncorr_o = |bank_double;
   assign corrected_o = {2'b00, bank_corrected[0]} + {2'b00, bank_corrected[1]} +
       {2'b00, bank_corrected[2]} + {2'b00, bank_corrected[3]};
+  assign mismatch_o = |bank_mismatch;
   assign new_mark_o = {2'b00, bank_new_mark[0]} + {2'b00, bank_new_mark[1]} +
       {2'b00, bank_new_mark[2]} + {2'b00, bank_new_mark[3]};
 

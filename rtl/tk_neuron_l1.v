@@ -37,7 +37,8 @@ module tk_neuron_l1 #(
     output ecc_fault_o,
     output [`TK_SMALL_CNT_W-1:0] corrected_count_o,
     output [`TK_SMALL_CNT_W-1:0] uncorrectable_count_o,
-    output heartbeat_o
+    output heartbeat_o,
+    output tmr_mismatch_o
 );
 
   localparam CODE_W = `TK_ROW_DATA_W + `TK_ROW_CHECK_W;
@@ -62,7 +63,7 @@ module tk_neuron_l1 #(
   wire [SW-1:0] phase;
   wire [SW-1:0] phase_next = local_rst_i ? timebase_i[SW-1:0] + 1'b1 : phase + 1'b1;
   wire in_step = (phase == timebase_i[SW-1:0]);
-  wire unused_phase_mismatch;
+  wire phase_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(SW)
@@ -72,26 +73,30 @@ module tk_neuron_l1 #(
       .load_i    (1'b1),
       .d_i       (phase_next),
       .q_o       (phase),
-      .mismatch_o(unused_phase_mismatch)
+      .mismatch_o(phase_mismatch)
   );
 
-  // Plain copy of the sequencer for the schedule, loaded with the same next value, which keeps
-  // the voter out of the wide phase decode. An upset in it lasts one cycle.
-  reg [SW-1:0] schedule_reg;
+  // Second triplet of the sequencer for the schedule, loaded with the same next value, which
+  // keeps the heartbeat and step check off the wide phase decode
+  wire [SW-1:0] schedule_reg;
+  wire schedule_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      schedule_reg <= {SW{1'b0}};
-    end else begin
-      schedule_reg <= phase_next;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(SW)
+  ) u_schedule (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (phase_next),
+      .q_o       (schedule_reg),
+      .mismatch_o(schedule_mismatch)
+  );
 
   // Write zero rows into every slot after reset. The count is triplicated because an upset
   // would restart the zero writes and erase the weights.
   wire [INIT_W-1:0] init_count;
   wire init = (init_count != {INIT_W{1'b0}});
-  wire unused_init_mismatch;
+  wire init_mismatch;
 
   tk_tmr_reg #(
       .WIDTH      (INIT_W),
@@ -102,59 +107,89 @@ module tk_neuron_l1 #(
       .load_i    (init),
       .d_i       (init_count - 1'b1),
       .q_o       (init_count),
-      .mismatch_o(unused_init_mismatch)
+      .mismatch_o(init_mismatch)
   );
 
   // Latch S(k) for the lookups of phases 3 to 2
   reg [N_SPK-1:0] spk_reg;
-  reg in_overflow_reg;
-  reg in_held_reg;
-  reg tick_overflow_reg;
-  reg tick_in_held_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       spk_reg <= {N_SPK{1'b0}};
-      in_overflow_reg <= 1'b0;
-      in_held_reg <= 1'b1;
     end else if (schedule_reg == PHASE_CAPTURE) begin
       spk_reg <= spk_vec_i;
-      in_overflow_reg <= spk_overflow_i;
-      in_held_reg <= spk_held_i;
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tick_overflow_reg <= 1'b0;
-      tick_in_held_reg  <= 1'b1;
-    end else if (schedule_reg == PHASE_FLAGS_COPY) begin
-      tick_overflow_reg <= in_overflow_reg;
-      tick_in_held_reg  <= in_held_reg;
-    end
-  end
+  // Per-tick flags, triplicated, because an upset would flag a good tick
+  wire in_overflow_reg;
+  wire in_held_reg;
+  wire tick_overflow_reg;
+  wire tick_in_held_reg;
+  wire in_flags_mismatch;
+  wire tick_in_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b01)
+  ) u_in_flags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (schedule_reg == PHASE_CAPTURE),
+      .d_i       ({spk_overflow_i, spk_held_i}),
+      .q_o       ({in_overflow_reg, in_held_reg}),
+      .mismatch_o(in_flags_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b01)
+  ) u_tick_in_flags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (schedule_reg == PHASE_FLAGS_COPY),
+      .d_i       ({in_overflow_reg, in_held_reg}),
+      .q_o       ({tick_overflow_reg, tick_in_held_reg}),
+      .mismatch_o(tick_in_mismatch)
+  );
+
+  // Stretch a flush by two cycles, so that a flush in the two cycles before a capture holds
+  // that tick too. Its input was complete before the flush, from hits under the old set.
+  wire [1:0] flush_delay;
+  wire flush_delay_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(2)
+  ) u_flush_delay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({flush_delay[0], flush_i}),
+      .q_o       (flush_delay),
+      .mismatch_o(flush_delay_mismatch)
+  );
 
   // Own held window, from the capture to the update (20 cycles)
-  wire own_held = hold_i || local_rst_i || settle_i || init || !in_step;
+  wire own_held = hold_i || local_rst_i || settle_i || init || !in_step || flush_i || (|flush_delay);
   wire clear = hold_i || flush_i || local_rst_i;
-  reg  held_run_reg;
-  reg  held_early_reg;
+  wire held_run_reg;
+  wire held_early_reg;
+  wire held_run_next = (schedule_reg == PHASE_CAPTURE) ? own_held : (held_run_reg || own_held);
+  wire held_early_next = (schedule_reg == PHASE_FLAGS_COPY) ? (held_run_reg || own_held) :
+      held_early_reg;
+  wire held_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      held_run_reg   <= 1'b1;
-      held_early_reg <= 1'b1;
-    end else begin
-      if (schedule_reg == PHASE_CAPTURE) begin
-        held_run_reg <= own_held;
-      end else begin
-        held_run_reg <= held_run_reg || own_held;
-      end
-      if (schedule_reg == PHASE_FLAGS_COPY) begin
-        held_early_reg <= held_run_reg || own_held;
-      end
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b11)
+  ) u_held (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({held_run_next, held_early_next}),
+      .q_o       ({held_run_reg, held_early_reg}),
+      .mismatch_o(held_mismatch)
+  );
 
   wire tick_held = held_early_reg || held_run_reg || own_held || tick_in_held_reg;
 
@@ -169,6 +204,7 @@ module tk_neuron_l1 #(
   reg [`TK_ROW_DATA_W-1:0] rd_data;
   reg rd_single;
   reg rd_double;
+  wire port_mismatch;
   integer r;
 
   // Select the addressed core for a host read
@@ -212,7 +248,8 @@ module tk_neuron_l1 #(
       .host_code_o(host_code),
       .rd_data_i  (rd_data),
       .rd_single_i(rd_single),
-      .rd_double_i(rd_double)
+      .rd_double_i(rd_double),
+      .mismatch_o (port_mismatch)
   );
 
   // Cores
@@ -220,6 +257,7 @@ module tk_neuron_l1 #(
   wire [  N_CORES-1:0] core_uncorr;
   wire [3*N_CORES-1:0] core_corrected;
   wire [3*N_CORES-1:0] core_new_mark;
+  wire [  N_CORES-1:0] core_mismatch;
 
   genvar c;
 
@@ -251,43 +289,48 @@ module tk_neuron_l1 #(
           .invalid_o       (core_invalid[c]),
           .uncorr_o        (core_uncorr[c]),
           .corrected_o     (core_corrected[3*c+:3]),
-          .new_mark_o      (core_new_mark[3*c+:3])
+          .new_mark_o      (core_new_mark[3*c+:3]),
+          .mismatch_o      (core_mismatch[c])
       );
     end
   endgenerate
 
   // Uncorrectable rows read for the tick (decode phases 3 to 2)
   wire any_uncorr = |core_uncorr;
-  reg  uncorr_run_reg;
-  reg  tick_uncorr_reg;
+  wire uncorr_run_reg;
+  wire tick_uncorr_reg;
+  wire uncorr_run_next = (schedule_reg == PHASE_FIRST_DEC) ? any_uncorr :
+      (uncorr_run_reg || any_uncorr);
+  wire tick_uncorr_next = (schedule_reg == PHASE_LAST_DEC) ? (uncorr_run_reg || any_uncorr) :
+      tick_uncorr_reg;
+  wire uncorr_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      uncorr_run_reg  <= 1'b0;
-      tick_uncorr_reg <= 1'b0;
-    end else begin
-      if (schedule_reg == PHASE_FIRST_DEC) begin
-        uncorr_run_reg <= any_uncorr;
-      end else begin
-        uncorr_run_reg <= uncorr_run_reg || any_uncorr;
-      end
-      if (schedule_reg == PHASE_LAST_DEC) begin
-        tick_uncorr_reg <= uncorr_run_reg || any_uncorr;
-      end
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(2)
+  ) u_uncorr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({uncorr_run_next, tick_uncorr_next}),
+      .q_o       ({uncorr_run_reg, tick_uncorr_reg}),
+      .mismatch_o(uncorr_mismatch)
+  );
 
   // Hand over from tick 0 on, whose update falls in the third tick after reset
   wire past_first = (timebase_i[`TK_TIMEBASE_W-1:SW] >= 2);
-  reg  primed_reg;
+  wire primed_reg;
+  wire primed_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      primed_reg <= 1'b0;
-    end else if (schedule_reg == PHASE_UPDATE && past_first) begin
-      primed_reg <= 1'b1;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_primed (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (schedule_reg == PHASE_UPDATE && past_first),
+      .d_i       (1'b1),
+      .q_o       (primed_reg),
+      .mismatch_o(primed_mismatch)
+  );
 
   // Beat at every update while in step
   reg heartbeat_reg;
@@ -300,31 +343,46 @@ module tk_neuron_l1 #(
     end
   end
 
-  // Tick output, valid from phase 6
-  reg valid_reg;
-  reg [`TK_NNF_W-1:0] flags_reg;
+  // Tick output, valid from phase 6, with the valid strobe and flags triplicated
+  wire valid_reg;
+  wire [`TK_NNF_W-1:0] flags_reg;
+  reg [`TK_NNF_W-1:0] flags_next;
   reg [N_CORES-1:0] invalid_reg;
+  wire output_mismatch;
+
+  always @* begin
+    flags_next = {`TK_NNF_W{1'b0}};
+    flags_next[`TK_NNF_OVERFLOW] = tick_overflow_reg;
+    flags_next[`TK_NNF_UNCORR] = tick_uncorr_reg;
+    flags_next[`TK_NNF_INVALID] = tick_uncorr_reg || (|core_invalid);
+    flags_next[`TK_NNF_HELD] = tick_held;
+    if (schedule_reg != PHASE_UPDATE) begin
+      flags_next = flags_reg;
+    end
+  end
+
+  tk_tmr_reg #(
+      .WIDTH(1 + `TK_NNF_W)
+  ) u_output (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({(schedule_reg == PHASE_UPDATE) && (primed_reg || past_first), flags_next}),
+      .q_o       ({valid_reg, flags_reg}),
+      .mismatch_o(output_mismatch)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg   <= 1'b0;
-      flags_reg   <= {`TK_NNF_W{1'b0}};
       invalid_reg <= {N_CORES{1'b0}};
     end else begin
-      valid_reg   <= (schedule_reg == PHASE_UPDATE) && (primed_reg || past_first);
       invalid_reg <= core_invalid;
-      if (schedule_reg == PHASE_UPDATE) begin
-        flags_reg[`TK_NNF_OVERFLOW] <= tick_overflow_reg;
-        flags_reg[`TK_NNF_UNCORR] <= tick_uncorr_reg;
-        flags_reg[`TK_NNF_INVALID] <= tick_uncorr_reg || (|core_invalid);
-        flags_reg[`TK_NNF_HELD] <= tick_held;
-      end
     end
   end
 
   // Error counters
-  reg [CW-1:0] corrected_inc_reg;
-  reg [CW-1:0] new_mark_inc_reg;
+  wire [CW-1:0] corrected_inc_reg;
+  wire [CW-1:0] new_mark_inc_reg;
   integer k;
 
   reg [EVT_W-1:0] corrected_node[0:2*N_CORES-2];
@@ -344,19 +402,23 @@ module tk_neuron_l1 #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      corrected_inc_reg <= {CW{1'b0}};
-      new_mark_inc_reg  <= {CW{1'b0}};
-    end else begin
-      corrected_inc_reg <= corrected_sum;
-      new_mark_inc_reg  <= new_mark_sum;
-    end
-  end
+  // Triplicate the increments, because an upset would leave a count wrong
+  wire increment_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(2 * CW)
+  ) u_increment (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({corrected_sum, new_mark_sum}),
+      .q_o       ({corrected_inc_reg, new_mark_inc_reg}),
+      .mismatch_o(increment_mismatch)
+  );
 
   // Triplicate the fault pulse, because an upset would log a false WEIGHT_ECC
   wire fault_reg;
-  wire unused_fault_mismatch;
+  wire fault_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(1)
@@ -366,13 +428,13 @@ module tk_neuron_l1 #(
       .load_i    (1'b1),
       .d_i       ((new_mark_sum != {CW{1'b0}})),
       .q_o       (fault_reg),
-      .mismatch_o(unused_fault_mismatch)
+      .mismatch_o(fault_mismatch)
   );
 
   wire [CW-1:0] corrected_count;
   wire [CW-1:0] uncorrectable_count;
-  wire unused_corrected_mismatch;
-  wire unused_uncorrectable_mismatch;
+  wire corrected_mismatch;
+  wire uncorrectable_mismatch;
 
   tk_tmr_reg #(
       .WIDTH      (CW),
@@ -383,7 +445,7 @@ module tk_neuron_l1 #(
       .load_i    (1'b1),
       .d_i       (corrected_count + corrected_inc_reg),
       .q_o       (corrected_count),
-      .mismatch_o(unused_corrected_mismatch)
+      .mismatch_o(corrected_mismatch)
   );
 
   tk_tmr_reg #(
@@ -395,11 +457,26 @@ module tk_neuron_l1 #(
       .load_i    (1'b1),
       .d_i       (uncorrectable_count + new_mark_inc_reg),
       .q_o       (uncorrectable_count),
-      .mismatch_o(unused_uncorrectable_mismatch)
+      .mismatch_o(uncorrectable_mismatch)
   );
 
   // The schedule follows the time base, so the handover strobe is not needed
   wire unused_inputs = &{1'b0, spk_valid_i, host_row[`TK_WADDR_ROW_W-1:2]};
+
+  // Gather the triplet mismatches of the layer
+  reg  tmr_mismatch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tmr_mismatch_reg <= 1'b0;
+    end else begin
+      tmr_mismatch_reg <= phase_mismatch || schedule_mismatch || init_mismatch ||
+          in_flags_mismatch || tick_in_mismatch || flush_delay_mismatch || held_mismatch ||
+          port_mismatch || (|core_mismatch) || uncorr_mismatch || primed_mismatch ||
+          output_mismatch || increment_mismatch || fault_mismatch || corrected_mismatch ||
+          uncorrectable_mismatch;
+    end
+  end
 
   assign l1_valid_o = valid_reg;
   assign l1_flags_o = flags_reg;
@@ -408,5 +485,6 @@ module tk_neuron_l1 #(
   assign corrected_count_o = corrected_count;
   assign uncorrectable_count_o = uncorrectable_count;
   assign heartbeat_o = heartbeat_reg;
+  assign tmr_mismatch_o = tmr_mismatch_reg;
 
 endmodule

@@ -36,7 +36,8 @@ module tk_neuron_l2 #(
     output ecc_fault_o,
     output [`TK_SMALL_CNT_W-1:0] corrected_count_o,
     output [`TK_SMALL_CNT_W-1:0] uncorrectable_count_o,
-    output heartbeat_o
+    output heartbeat_o,
+    output tmr_mismatch_o
 );
 
   localparam CODE_W = `TK_ROW_DATA_W + `TK_ROW_CHECK_W;
@@ -64,7 +65,7 @@ module tk_neuron_l2 #(
   wire [SW-1:0] phase;
   wire [SW-1:0] phase_next = local_rst_i ? timebase_i[SW-1:0] + 1'b1 : phase + 1'b1;
   wire in_step = (phase == timebase_i[SW-1:0]);
-  wire unused_phase_mismatch;
+  wire phase_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(SW)
@@ -74,26 +75,30 @@ module tk_neuron_l2 #(
       .load_i    (1'b1),
       .d_i       (phase_next),
       .q_o       (phase),
-      .mismatch_o(unused_phase_mismatch)
+      .mismatch_o(phase_mismatch)
   );
 
-  // Plain copy of the sequencer for the schedule, loaded with the same next value, which keeps
-  // the voter out of the wide phase decode. An upset in it lasts one cycle.
-  reg [SW-1:0] schedule_reg;
+  // Second triplet of the sequencer for the schedule, loaded with the same next value, which
+  // keeps the heartbeat and step check off the wide phase decode
+  wire [SW-1:0] schedule_reg;
+  wire schedule_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      schedule_reg <= {SW{1'b0}};
-    end else begin
-      schedule_reg <= phase_next;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(SW)
+  ) u_schedule (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (phase_next),
+      .q_o       (schedule_reg),
+      .mismatch_o(schedule_mismatch)
+  );
 
   // Write zero rows into every slot after reset. The count is triplicated because an upset
   // would restart the zero writes and erase the weights.
   wire [INIT_W-1:0] init_count;
   wire init = (init_count != {INIT_W{1'b0}});
-  wire unused_init_mismatch;
+  wire init_mismatch;
 
   tk_tmr_reg #(
       .WIDTH      (INIT_W),
@@ -104,53 +109,70 @@ module tk_neuron_l2 #(
       .load_i    (init),
       .d_i       (init_count - 1'b1),
       .q_o       (init_count),
-      .mismatch_o(unused_init_mismatch)
+      .mismatch_o(init_mismatch)
   );
 
   // Take the layer-1 tick as soon as it is ready
   reg [N_L1-1:0] l1_spikes_reg;
-  reg [`TK_NNF_W-1:0] l1_flags_reg;
-  reg [`TK_NNF_W-1:0] tick_in_flags_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       l1_spikes_reg <= {N_L1{1'b0}};
-      l1_flags_reg  <= {`TK_NNF_W{1'b0}};
     end else if (l1_valid_i) begin
       l1_spikes_reg <= l1_spikes_i;
-      l1_flags_reg  <= l1_flags_i;
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tick_in_flags_reg <= {`TK_NNF_W{1'b0}};
-    end else if (schedule_reg == PHASE_FLAGS_COPY) begin
-      tick_in_flags_reg <= l1_flags_reg;
-    end
-  end
+  // Per-tick flags, triplicated, because an upset would flag a good tick
+  wire [`TK_NNF_W-1:0] l1_flags_reg;
+  wire [`TK_NNF_W-1:0] tick_in_flags_reg;
+  wire in_flags_mismatch;
+  wire tick_in_mismatch;
 
-  // Own held window, from the layer-1 handover to the update (20 cycles)
-  wire own_held = hold_i || local_rst_i || settle_i || init || !in_step;
+  tk_tmr_reg #(
+      .WIDTH(`TK_NNF_W)
+  ) u_in_flags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (l1_valid_i),
+      .d_i       (l1_flags_i),
+      .q_o       (l1_flags_reg),
+      .mismatch_o(in_flags_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_NNF_W)
+  ) u_tick_in_flags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (schedule_reg == PHASE_FLAGS_COPY),
+      .d_i       (l1_flags_reg),
+      .q_o       (tick_in_flags_reg),
+      .mismatch_o(tick_in_mismatch)
+  );
+
+  // Own held window, from the layer-1 handover to the update (20 cycles). A flush in it holds
+  // the tick, whose input was built under the old set.
+  wire own_held = hold_i || local_rst_i || settle_i || init || !in_step || flush_i;
   wire clear = hold_i || flush_i || local_rst_i;
-  reg  held_run_reg;
-  reg  held_early_reg;
+  wire held_run_reg;
+  wire held_early_reg;
+  wire held_run_next = (schedule_reg == PHASE_HELD_START) ? own_held : (held_run_reg || own_held);
+  wire held_early_next = (schedule_reg == PHASE_HELD_COPY) ? (held_run_reg || own_held) :
+      held_early_reg;
+  wire held_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      held_run_reg   <= 1'b1;
-      held_early_reg <= 1'b1;
-    end else begin
-      if (schedule_reg == PHASE_HELD_START) begin
-        held_run_reg <= own_held;
-      end else begin
-        held_run_reg <= held_run_reg || own_held;
-      end
-      if (schedule_reg == PHASE_HELD_COPY) begin
-        held_early_reg <= held_run_reg || own_held;
-      end
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b11)
+  ) u_held (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({held_run_next, held_early_next}),
+      .q_o       ({held_run_reg, held_early_reg}),
+      .mismatch_o(held_mismatch)
+  );
 
   wire tick_held = held_early_reg || held_run_reg || own_held || tick_in_flags_reg[`TK_NNF_HELD];
 
@@ -165,6 +187,7 @@ module tk_neuron_l2 #(
   reg [`TK_ROW_DATA_W-1:0] rd_data;
   reg rd_single;
   reg rd_double;
+  wire port_mismatch;
   integer r;
 
   // Select the addressed output neuron for a host read
@@ -208,7 +231,8 @@ module tk_neuron_l2 #(
       .host_code_o(host_code),
       .rd_data_i  (rd_data),
       .rd_single_i(rd_single),
-      .rd_double_i(rd_double)
+      .rd_double_i(rd_double),
+      .mismatch_o (port_mismatch)
   );
 
   // Output neurons
@@ -217,6 +241,7 @@ module tk_neuron_l2 #(
   wire [N_OUT-1:0] out_uncorr;
   wire [N_OUT-1:0] out_corrected;
   wire [N_OUT-1:0] out_new_mark;
+  wire [N_OUT-1:0] out_mismatch;
 
   genvar n;
 
@@ -247,46 +272,57 @@ module tk_neuron_l2 #(
           .invalid_o       (out_invalid[n]),
           .uncorr_o        (out_uncorr[n]),
           .corrected_o     (out_corrected[n]),
-          .new_mark_o      (out_new_mark[n])
+          .new_mark_o      (out_new_mark[n]),
+          .mismatch_o      (out_mismatch[n])
       );
     end
   endgenerate
 
   // Uncorrectable rows read for the tick (decode phases 7 to 6)
   wire any_uncorr = |out_uncorr;
-  reg  uncorr_run_reg;
-  reg  tick_uncorr_reg;
+  wire uncorr_run_reg;
+  wire tick_uncorr_reg;
+  wire uncorr_run_next = (schedule_reg == PHASE_FIRST_DEC) ? any_uncorr :
+      (uncorr_run_reg || any_uncorr);
+  wire tick_uncorr_next = (schedule_reg == PHASE_LAST_DEC) ? (uncorr_run_reg || any_uncorr) :
+      tick_uncorr_reg;
+  wire uncorr_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      uncorr_run_reg  <= 1'b0;
-      tick_uncorr_reg <= 1'b0;
-    end else begin
-      if (schedule_reg == PHASE_FIRST_DEC) begin
-        uncorr_run_reg <= any_uncorr;
-      end else begin
-        uncorr_run_reg <= uncorr_run_reg || any_uncorr;
-      end
-      if (schedule_reg == PHASE_LAST_DEC) begin
-        tick_uncorr_reg <= uncorr_run_reg || any_uncorr;
-      end
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(2)
+  ) u_uncorr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({uncorr_run_next, tick_uncorr_next}),
+      .q_o       ({uncorr_run_reg, tick_uncorr_reg}),
+      .mismatch_o(uncorr_mismatch)
+  );
 
   // Tick flags at the update
-  reg [`TK_NNF_W-1:0] tick_flags_reg;
+  wire [`TK_NNF_W-1:0] tick_flags_reg;
+  reg [`TK_NNF_W-1:0] tick_flags_next;
+  wire tick_flags_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tick_flags_reg <= {`TK_NNF_W{1'b0}};
-    end else if (schedule_reg == PHASE_UPDATE) begin
-      tick_flags_reg[`TK_NNF_OVERFLOW] <= tick_in_flags_reg[`TK_NNF_OVERFLOW];
-      tick_flags_reg[`TK_NNF_UNCORR] <= tick_in_flags_reg[`TK_NNF_UNCORR] || tick_uncorr_reg;
-      tick_flags_reg[`TK_NNF_INVALID] <= tick_in_flags_reg[`TK_NNF_INVALID] ||
-          tick_uncorr_reg || (|out_invalid);
-      tick_flags_reg[`TK_NNF_HELD] <= tick_held;
-    end
+  always @* begin
+    tick_flags_next = {`TK_NNF_W{1'b0}};
+    tick_flags_next[`TK_NNF_OVERFLOW] = tick_in_flags_reg[`TK_NNF_OVERFLOW];
+    tick_flags_next[`TK_NNF_UNCORR] = tick_in_flags_reg[`TK_NNF_UNCORR] || tick_uncorr_reg;
+    tick_flags_next[`TK_NNF_INVALID] = tick_in_flags_reg[`TK_NNF_INVALID] || tick_uncorr_reg ||
+        (|out_invalid);
+    tick_flags_next[`TK_NNF_HELD] = tick_held;
   end
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_NNF_W)
+  ) u_tick_flags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (schedule_reg == PHASE_UPDATE),
+      .d_i       (tick_flags_next),
+      .q_o       (tick_flags_reg),
+      .mismatch_o(tick_flags_mismatch)
+  );
 
   // Hand over at the time base phase even when the sequencer is out of step, so that the
   // decision keeps its tick timing and sees the tick held
@@ -294,15 +330,19 @@ module tk_neuron_l2 #(
 
   // Hand over from tick 0 on, whose outputs leave in the fourth tick after reset
   wire past_first = (timebase_i[`TK_TIMEBASE_W-1:SW] >= 3);
-  reg  primed_reg;
+  wire primed_reg;
+  wire primed_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      primed_reg <= 1'b0;
-    end else if (output_slot && past_first) begin
-      primed_reg <= 1'b1;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_primed (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (output_slot && past_first),
+      .d_i       (1'b1),
+      .q_o       (primed_reg),
+      .mismatch_o(primed_mismatch)
+  );
 
   // Beat at every update while in step, whether or not layer 1 has handed a tick over
   reg heartbeat_reg;
@@ -315,34 +355,45 @@ module tk_neuron_l2 #(
     end
   end
 
-  // Output register, valid in phase 12 (cycle 16k + 60)
-  reg valid_reg;
+  // Output register, valid in phase 12 (cycle 16k + 60), with the valid strobe and flags
+  // triplicated
+  wire valid_reg;
   reg [N_OUT-1:0] spikes_reg;
-  reg [`TK_NNF_W-1:0] flags_reg;
+  wire [`TK_NNF_W-1:0] flags_reg;
   reg [N_OUT-1:0] invalid_reg;
+  wire output_mismatch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg   <= 1'b0;
       spikes_reg  <= {N_OUT{1'b0}};
-      flags_reg   <= {`TK_NNF_W{1'b0}};
       invalid_reg <= {N_OUT{1'b0}};
     end else begin
-      valid_reg   <= output_slot && (primed_reg || past_first);
       invalid_reg <= out_invalid;
       if (output_slot && !in_step) begin
         spikes_reg <= {N_OUT{1'b0}};
-        flags_reg  <= tick_flags_reg | HELD_ONLY;
       end else if (output_slot) begin
         spikes_reg <= out_spike;
-        flags_reg  <= tick_flags_reg;
       end
     end
   end
 
+  tk_tmr_reg #(
+      .WIDTH(1 + `TK_NNF_W)
+  ) u_output (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_i(1'b1),
+      .d_i({
+        output_slot && (primed_reg || past_first),
+        !output_slot ? flags_reg : (tick_flags_reg | (in_step ? {`TK_NNF_W{1'b0}} : HELD_ONLY))
+      }),
+      .q_o({valid_reg, flags_reg}),
+      .mismatch_o(output_mismatch)
+  );
+
   // Error counters
-  reg [CW-1:0] corrected_inc_reg;
-  reg [CW-1:0] new_mark_inc_reg;
+  wire [CW-1:0] corrected_inc_reg;
+  wire [CW-1:0] new_mark_inc_reg;
   integer k;
 
   reg [EVT_W-1:0] corrected_node[0:2*N_OUT-2];
@@ -362,19 +413,23 @@ module tk_neuron_l2 #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      corrected_inc_reg <= {CW{1'b0}};
-      new_mark_inc_reg  <= {CW{1'b0}};
-    end else begin
-      corrected_inc_reg <= corrected_sum;
-      new_mark_inc_reg  <= new_mark_sum;
-    end
-  end
+  // Triplicate the increments, because an upset would leave a count wrong
+  wire increment_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(2 * CW)
+  ) u_increment (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({corrected_sum, new_mark_sum}),
+      .q_o       ({corrected_inc_reg, new_mark_inc_reg}),
+      .mismatch_o(increment_mismatch)
+  );
 
   // Triplicate the fault pulse, because an upset would log a false WEIGHT_ECC
   wire fault_reg;
-  wire unused_fault_mismatch;
+  wire fault_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(1)
@@ -384,13 +439,13 @@ module tk_neuron_l2 #(
       .load_i    (1'b1),
       .d_i       (|out_new_mark),
       .q_o       (fault_reg),
-      .mismatch_o(unused_fault_mismatch)
+      .mismatch_o(fault_mismatch)
   );
 
   wire [CW-1:0] corrected_count;
   wire [CW-1:0] uncorrectable_count;
-  wire unused_corrected_mismatch;
-  wire unused_uncorrectable_mismatch;
+  wire corrected_mismatch;
+  wire uncorrectable_mismatch;
 
   tk_tmr_reg #(
       .WIDTH      (CW),
@@ -401,7 +456,7 @@ module tk_neuron_l2 #(
       .load_i    (1'b1),
       .d_i       (corrected_count + corrected_inc_reg),
       .q_o       (corrected_count),
-      .mismatch_o(unused_corrected_mismatch)
+      .mismatch_o(corrected_mismatch)
   );
 
   tk_tmr_reg #(
@@ -413,11 +468,26 @@ module tk_neuron_l2 #(
       .load_i    (1'b1),
       .d_i       (uncorrectable_count + new_mark_inc_reg),
       .q_o       (uncorrectable_count),
-      .mismatch_o(unused_uncorrectable_mismatch)
+      .mismatch_o(uncorrectable_mismatch)
   );
 
   // Inputs not needed by the phase-driven schedule
   wire unused_inputs = &{1'b0, host_row};
+
+  // Gather the triplet mismatches of the layer
+  reg  tmr_mismatch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tmr_mismatch_reg <= 1'b0;
+    end else begin
+      tmr_mismatch_reg <= phase_mismatch || schedule_mismatch || init_mismatch ||
+          in_flags_mismatch || tick_in_mismatch || held_mismatch || port_mismatch ||
+          (|out_mismatch) || uncorr_mismatch || tick_flags_mismatch || primed_mismatch ||
+          output_mismatch || increment_mismatch || fault_mismatch || corrected_mismatch ||
+          uncorrectable_mismatch;
+    end
+  end
 
   assign nn_valid_o = valid_reg;
   assign nn_spikes_o = spikes_reg;
@@ -427,5 +497,6 @@ module tk_neuron_l2 #(
   assign corrected_count_o = corrected_count;
   assign uncorrectable_count_o = uncorrectable_count;
   assign heartbeat_o = heartbeat_reg;
+  assign tmr_mismatch_o = tmr_mismatch_reg;
 
 endmodule

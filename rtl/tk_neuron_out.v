@@ -27,7 +27,8 @@ module tk_neuron_out #(
     output invalid_o,
     output uncorr_o,
     output corrected_o,
-    output new_mark_o
+    output new_mark_o,
+    output mismatch_o
 );
 
   localparam WW = `TK_WEIGHT_W;
@@ -71,7 +72,8 @@ module tk_neuron_out #(
       .row_marked_o(bank_row_marked),
       .marked_o    (invalid_o),
       .corrected_o (corrected_o),
-      .new_mark_o  (new_mark_o)
+      .new_mark_o  (new_mark_o),
+      .mismatch_o  (mismatch_o)
   );
 
   // Gate row r by the spikes of core r

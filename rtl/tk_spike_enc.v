@@ -18,7 +18,8 @@ module tk_spike_enc #(
     output spk_overflow_o,
     output spk_held_o,
     output [8:0] drop_count_o,
-    output heartbeat_o
+    output heartbeat_o,
+    output tmr_mismatch_o
 );
 
   localparam DROP_W = 9;
@@ -39,7 +40,7 @@ module tk_spike_enc #(
   wire [SW-1:0] phase;
   wire [SW-1:0] phase_next = local_rst_i ? timebase_i[SW-1:0] + 1'b1 : phase + 1'b1;
   wire in_step = (phase == timebase_i[SW-1:0]);
-  wire unused_phase_mismatch;
+  wire phase_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(SW)
@@ -49,19 +50,23 @@ module tk_spike_enc #(
       .load_i    (1'b1),
       .d_i       (phase_next),
       .q_o       (phase),
-      .mismatch_o(unused_phase_mismatch)
+      .mismatch_o(phase_mismatch)
   );
 
-  // Last cycle of the tick
-  reg last_reg;
+  // Last cycle of the tick, triplicated as part of the sequencer
+  wire last_reg;
+  wire last_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      last_reg <= 1'b0;
-    end else begin
-      last_reg <= (phase == PHASE_BEFORE_LAST);
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_last (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (phase == PHASE_BEFORE_LAST),
+      .q_o       (last_reg),
+      .mismatch_o(last_mismatch)
+  );
 
   // Beat once a tick while in step
   reg heartbeat_reg;
@@ -120,46 +125,53 @@ module tk_spike_enc #(
     end
   end
 
-  // Tick flags
+  // Tick flags, triplicated, because an upset would flag a good tick
   wire any_drop = |drop_now;
   wire own_held = hold_i || local_rst_i || settle_i || !in_step;
-  reg  overflow_run_reg;
-  reg  held_run_reg;
+  wire overflow_run_reg;
+  wire held_run_reg;
+  wire run_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      overflow_run_reg <= 1'b0;
-      held_run_reg <= 1'b0;
-    end else if (last_reg) begin
-      overflow_run_reg <= 1'b0;
-      held_run_reg <= 1'b0;
-    end else begin
-      overflow_run_reg <= overflow_run_reg || any_drop;
-      held_run_reg <= held_run_reg || own_held;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(2)
+  ) u_run (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (last_reg ? 2'b00 : {overflow_run_reg || any_drop, held_run_reg || own_held}),
+      .q_o       ({overflow_run_reg, held_run_reg}),
+      .mismatch_o(run_mismatch)
+  );
 
   // Hand S(k) over at cycle 16k + 16 and hold it for the tick
-  reg valid_reg;
+  wire valid_reg;
   reg [N_SPK-1:0] vec_reg;
-  reg overflow_reg;
-  reg held_reg;
+  wire overflow_reg;
+  wire held_reg;
+  wire output_mismatch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= 1'b0;
       vec_reg <= {N_SPK{1'b0}};
-      overflow_reg <= 1'b0;
-      held_reg <= 1'b0;
-    end else begin
-      valid_reg <= last_reg;
-      if (last_reg) begin
-        vec_reg <= spike_now;
-        overflow_reg <= overflow_run_reg || any_drop;
-        held_reg <= held_run_reg || own_held;
-      end
+    end else if (last_reg) begin
+      vec_reg <= spike_now;
     end
   end
+
+  tk_tmr_reg #(
+      .WIDTH(3)
+  ) u_output (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_i(1'b1),
+      .d_i({
+        last_reg,
+        last_reg ? {overflow_run_reg || any_drop, held_run_reg || own_held} :
+            {overflow_reg, held_reg}
+      }),
+      .q_o({valid_reg, overflow_reg, held_reg}),
+      .mismatch_o(output_mismatch)
+  );
 
   // Count drops over three cycles
   reg [PAD_SPK-1:0] drop_reg;
@@ -243,11 +255,23 @@ module tk_spike_enc #(
 
   wire unused_timebase = &{1'b0, timebase_i[`TK_TIMEBASE_W-1:SW]};
 
+  // Gather the triplet mismatches
+  reg  tmr_mismatch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tmr_mismatch_reg <= 1'b0;
+    end else begin
+      tmr_mismatch_reg <= phase_mismatch || last_mismatch || run_mismatch || output_mismatch;
+    end
+  end
+
   assign spk_valid_o = valid_reg;
   assign spk_vec_o = vec_reg;
   assign spk_overflow_o = overflow_reg;
   assign spk_held_o = held_reg;
   assign drop_count_o = drop_count_reg;
   assign heartbeat_o = heartbeat_reg;
+  assign tmr_mismatch_o = tmr_mismatch_reg;
 
 endmodule

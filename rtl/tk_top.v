@@ -398,6 +398,8 @@ module tk_top #(
   );
 
   // Spike encoder
+  wire unused_spike_tmr_mismatch;
+
   tk_spike_enc #(
       .N_SPK(N_SPK)
   ) u_spike_enc (
@@ -414,10 +416,13 @@ module tk_top #(
       .spk_overflow_o(spk_overflow),
       .spk_held_o    (spk_held),
       .drop_count_o  (spk_drop_count),
-      .heartbeat_o   (heartbeat[`TK_UNIT_SPIKE])
+      .heartbeat_o   (heartbeat[`TK_UNIT_SPIKE]),
+      .tmr_mismatch_o(unused_spike_tmr_mismatch)
   );
 
   // Layer-1 array
+  wire unused_l1_tmr_mismatch;
+
   tk_neuron_l1 #(
       .N_SPK  (N_SPK),
       .N_CORES(N_CORES),
@@ -453,10 +458,13 @@ module tk_top #(
       .ecc_fault_o          (l1_ecc_fault),
       .corrected_count_o    (l1_corrected),
       .uncorrectable_count_o(l1_uncorrectable),
-      .heartbeat_o          (heartbeat[`TK_UNIT_L1])
+      .heartbeat_o          (heartbeat[`TK_UNIT_L1]),
+      .tmr_mismatch_o       (unused_l1_tmr_mismatch)
   );
 
   // Layer 2 and readout
+  wire unused_l2_tmr_mismatch;
+
   tk_neuron_l2 #(
       .N_CORES(N_CORES),
       .N_NPC  (N_NPC),
@@ -491,7 +499,8 @@ module tk_top #(
       .ecc_fault_o          (l2_ecc_fault),
       .corrected_count_o    (l2_corrected),
       .uncorrectable_count_o(l2_uncorrectable),
-      .heartbeat_o          (heartbeat[`TK_UNIT_L2])
+      .heartbeat_o          (heartbeat[`TK_UNIT_L2]),
+      .tmr_mismatch_o       (unused_l2_tmr_mismatch)
   );
 
   // Trigger engines and decision

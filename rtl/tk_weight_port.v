@@ -29,7 +29,8 @@ module tk_weight_port #(
     output [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] host_code_o,
     input [`TK_ROW_DATA_W-1:0] rd_data_i,
     input rd_single_i,
-    input rd_double_i
+    input rd_double_i,
+    output mismatch_o
 );
 
   localparam ADDR_W = `TK_WADDR_IDX_W + `TK_WADDR_ROW_W + 1;
@@ -48,13 +49,11 @@ module tk_weight_port #(
 
   wire [2:0] state_reg;
   reg [2:0] state_next;
-  reg write_reg;
-  reg held_reg;
-  reg [IW-1:0] idx_reg;
-  reg [RW-1:0] row_reg;
-  reg [DW-1:0] wdata_reg;
+  wire write_reg;
+  wire held_reg;
+  wire [IW-1:0] idx_reg;
+  wire [RW-1:0] row_reg;
   reg [CODE_W-1:0] code_reg;
-  reg err_reg;
   reg [DW-1:0] rdata_reg;
   reg [1:0] status_reg;
 
@@ -66,15 +65,18 @@ module tk_weight_port #(
   localparam [IW:0] IDX_LIMIT = N_IDX;
   localparam [RW:0] ROW_LIMIT = N_ROWS;
   wire bad_target = ({1'b0, idx_reg} >= IDX_LIMIT) || ({1'b0, row_reg} >= ROW_LIMIT);
+  wire refused = bad_target || (write_reg && !held_reg);
+  wire take = (state_reg == ST_IDLE) && addressed;
   wire go = (state_reg == ST_WRITE) && (phase_i == go_phase);
   wire capture = (state_reg == ST_READ) && (phase_i == capture_phase);
 
   wire [CODE_W-1:0] code;
 
+  // Encode the host row as it is taken, so the held row is a code word
   tk_secded_enc #(
       .DATA_W(DW)
   ) u_enc (
-      .data_i(wdata_reg),
+      .data_i(wt_wdata_i),
       .code_o(code)
   );
 
@@ -84,7 +86,7 @@ module tk_weight_port #(
     case (state_reg)
       ST_IDLE: if (addressed) state_next = ST_CHECK;
       ST_CHECK: begin
-        if (bad_target || (write_reg && !held_reg)) begin
+        if (refused) begin
           state_next = ST_ACK;
         end else if (write_reg) begin
           state_next = ST_WRITE;
@@ -101,7 +103,7 @@ module tk_weight_port #(
   end
 
   // Triplicate the state, because an upset into ST_WRITE would write a stale row
-  wire unused_state_mismatch;
+  wire state_mismatch;
 
   tk_tmr_reg #(
       .WIDTH      (3),
@@ -112,33 +114,29 @@ module tk_weight_port #(
       .load_i    (1'b1),
       .d_i       (local_rst_i ? ST_IDLE : state_next),
       .q_o       (state_reg),
-      .mismatch_o(unused_state_mismatch)
+      .mismatch_o(state_mismatch)
   );
 
-  // Capture the request
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_reg <= 1'b0;
-      held_reg  <= 1'b0;
-      idx_reg   <= {IW{1'b0}};
-      row_reg   <= {RW{1'b0}};
-      wdata_reg <= {DW{1'b0}};
-    end else if (state_reg == ST_IDLE && addressed) begin
-      write_reg <= wt_write_i;
-      held_reg  <= hold_i;
-      idx_reg   <= wt_addr_i[RW+:IW];
-      row_reg   <= wt_addr_i[RW-1:0];
-      wdata_reg <= wt_wdata_i;
-    end
-  end
+  // Capture the request. Its kind and target are triplicated, because an upset would write a
+  // row into another slot or turn a read into a write.
+  wire request_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(2 + IW + RW)
+  ) u_request (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (take),
+      .d_i       ({wt_write_i, hold_i, wt_addr_i[RW+:IW], wt_addr_i[RW-1:0]}),
+      .q_o       ({write_reg, held_reg, idx_reg, row_reg}),
+      .mismatch_o(request_mismatch)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       code_reg <= {CODE_W{1'b0}};
-      err_reg  <= 1'b0;
-    end else if (state_reg == ST_CHECK) begin
+    end else if (take) begin
       code_reg <= code;
-      err_reg  <= bad_target || (write_reg && !held_reg);
     end
   end
 
@@ -153,13 +151,25 @@ module tk_weight_port #(
     end
   end
 
+  // Gather the triplet mismatches
+  reg mismatch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mismatch_reg <= 1'b0;
+    end else begin
+      mismatch_reg <= state_mismatch || request_mismatch;
+    end
+  end
+
   assign wt_ack_o = (state_reg == ST_ACK);
-  assign wt_err_o = (state_reg == ST_ACK) && err_reg;
+  assign wt_err_o = (state_reg == ST_ACK) && refused;
   assign wt_rdata_o = rdata_reg;
   assign wt_status_o = status_reg;
   assign host_go_o = go;
   assign host_idx_o = idx_reg;
   assign host_row_o = row_reg;
   assign host_code_o = code_reg;
+  assign mismatch_o = mismatch_reg;
 
 endmodule

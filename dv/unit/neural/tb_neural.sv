@@ -19,7 +19,7 @@ module tb_neural;
   localparam DW = `TK_ROW_DATA_W;
   localparam WW = `TK_WEIGHT_W;
   localparam AW = `TK_WADDR_IDX_W + `TK_WADDR_ROW_W + 1;
-  localparam MAX_CYCLES = 60000;
+  localparam MAX_CYCLES = 200000;
   localparam U_ENC = 0;
   localparam U_L1 = 1;
   localparam U_L2 = 2;
@@ -73,6 +73,7 @@ module tb_neural;
   wire [15:0] l2_corrected;
   wire [15:0] l2_uncorrectable;
   wire [2:0] heartbeat;
+  wire [2:0] tmr_mismatch;
 
   always #5 clk = ~clk;
 
@@ -92,7 +93,8 @@ module tb_neural;
       .spk_overflow_o(spk_overflow),
       .spk_held_o    (spk_held),
       .drop_count_o  (drop_count),
-      .heartbeat_o   (heartbeat[U_ENC])
+      .heartbeat_o   (heartbeat[U_ENC]),
+      .tmr_mismatch_o(tmr_mismatch[U_ENC])
   );
 
   tk_neuron_l1 #(
@@ -130,7 +132,8 @@ module tb_neural;
       .ecc_fault_o          (l1_fault),
       .corrected_count_o    (l1_corrected),
       .uncorrectable_count_o(l1_uncorrectable),
-      .heartbeat_o          (heartbeat[U_L1])
+      .heartbeat_o          (heartbeat[U_L1]),
+      .tmr_mismatch_o       (tmr_mismatch[U_L1])
   );
 
   tk_neuron_l2 #(
@@ -167,8 +170,28 @@ module tb_neural;
       .ecc_fault_o          (l2_fault),
       .corrected_count_o    (l2_corrected),
       .uncorrectable_count_o(l2_uncorrectable),
-      .heartbeat_o          (heartbeat[U_L2])
+      .heartbeat_o          (heartbeat[U_L2]),
+      .tmr_mismatch_o       (tmr_mismatch[U_L2])
   );
+
+  // Membranes and refractory counts of the design
+  wire [15:0] dut_v1[N_L1];
+  wire [3:0] dut_rc1[N_L1];
+  wire [15:0] dut_v2[N_OUT];
+  wire [3:0] dut_rc2[N_OUT];
+
+  for (genvar gc = 0; gc < N_CORES; gc++) begin : g_tap_core
+    for (genvar gi = 0; gi < N_NPC; gi++) begin : g_tap_neuron
+      assign dut_v1[gc*N_NPC+gi] =
+          u_neuron_l1.g_core[gc].u_core.g_neuron[gi].u_update.membrane_reg;
+      assign dut_rc1[gc*N_NPC+gi] = u_neuron_l1.g_core[gc].u_core.g_neuron[gi].u_update.refr_reg;
+    end
+  end
+
+  for (genvar gn = 0; gn < N_OUT; gn++) begin : g_tap_out
+    assign dut_v2[gn]  = u_neuron_l2.g_out[gn].u_out.u_update.membrane_reg;
+    assign dut_rc2[gn] = u_neuron_l2.g_out[gn].u_out.u_update.refr_reg;
+  end
 
   // Seeded generator
   int unsigned seed = 1;
@@ -282,18 +305,14 @@ module tb_neural;
     return int'(w);
   endfunction
 
-  function automatic void neuron_step(
-      inout int v, inout int rc, output bit spike, input int in_sum, input int leak, input int thr,
-      input int rst_v, input int refr, input bit held, input bit clear_before, input bit clear_at);
+  function automatic void neuron_step(inout int v, inout int rc, output bit spike, input int in_sum,
+                                     input int leak, input int thr, input int rst_v, input int refr,
+                                     input bit held);
     int t;
     int vp;
-    if (clear_before) begin
-      v  = 0;
-      rc = 0;
-    end
     t  = v - (v >>> leak) + in_sum;
     vp = (t > 32767) ? 32767 : ((t < -32768) ? -32768 : t);
-    if (held || clear_at) begin
+    if (held) begin
       v = 0;
       rc = 0;
       spike = 0;
@@ -311,7 +330,7 @@ module tb_neural;
     end
   endfunction
 
-  // Layer 1 of tick k, updated at cycle 16k + 37
+  // Layer 1 of tick k, updated at cycle 16k + 37. A flush from 16k + 16 on holds it.
   function automatic void ref_layer1(int k);
     int u;
     int in_sum;
@@ -321,7 +340,8 @@ module tb_neural;
     logic [N_SPK-1:0] s;
     u = 16 * k + 37;
     s = ref_s.exists(k) ? ref_s[k] : '0;
-    held = (ref_enc_held.exists(k) ? ref_enc_held[k] : 1'b1) || any_in(U_L1, 16 * k + 18, u, 1, 1);
+    held = (ref_enc_held.exists(k) ? ref_enc_held[k] : 1'b1) || any_in(U_L1, 16 * k + 18, u, 1, 1) ||
+        any_flush(16 * k + 16, u);
     held1[k] = held;
     for (int c = 0; c < N_CORES; c++) begin
       for (int i = 0; i < N_NPC; i++) begin
@@ -332,14 +352,13 @@ module tb_neural;
         end
         neuron_step(v1[c*N_NPC+i], rc1[c*N_NPC+i], sp, in_sum, int'(cfg_core_leak[c*4+:4]),
                     int'($signed(cfg_core_threshold[c*16+:16])), int'($signed(
-                    cfg_core_reset[c*16+:16])), int'(cfg_core_refractory[c*4+:4]), held, any_flush(
-                    16 * k + 22, u - 1), any_flush(u, u));
+                    cfg_core_reset[c*16+:16])), int'(cfg_core_refractory[c*4+:4]), held);
         s1[k][c*N_NPC+i] = sp;
       end
     end
   endfunction
 
-  // Layer 2 of tick k, updated at cycle 16k + 57
+  // Layer 2 of tick k, updated at cycle 16k + 57. A flush from 16k + 38 on holds it.
   function automatic void ref_layer2(int k, output logic [N_OUT-1:0] spikes,
                                      output logic [3:0] flags);
     int u;
@@ -349,7 +368,7 @@ module tb_neural;
     bit uncorr;
     bit invalid;
     u = 16 * k + 57;
-    held = held1[k] || any_in(U_L2, 16 * k + 38, u, 1, 1);
+    held = held1[k] || any_in(U_L2, 16 * k + 38, u, 1, 1) || any_flush(16 * k + 38, u);
     uncorr = 0;
     invalid = 0;
     for (int n = 0; n < N_OUT; n++) begin
@@ -365,8 +384,7 @@ module tb_neural;
         end
       end
       neuron_step(v2[n], rc2[n], sp, in_sum, int'(cfg_l2_leak), int'($signed(cfg_l2_threshold)),
-                  int'($signed(cfg_l2_reset)), int'(cfg_l2_refractory), held, any_flush(
-                  16 * k + 42, u - 1), any_flush(u, u));
+                  int'($signed(cfg_l2_reset)), int'(cfg_l2_refractory), held);
       spikes[n] = sp;
     end
     flags = '0;
@@ -375,6 +393,33 @@ module tb_neural;
     flags[`TK_NNF_INVALID] = invalid;
     flags[`TK_NNF_HELD] = held;
   endfunction
+
+  // Compare the membranes with the reference just after an update
+  int membrane_checks = 0;
+
+  task automatic check_membranes(int layer, int k);
+    int bad;
+    bit cleared;
+    bad = 0;
+    if (layer == 0) begin
+      for (int b = 0; b < N_L1; b++) begin
+        if (int'($signed(dut_v1[b])) != v1[b] || int'(dut_rc1[b]) != rc1[b]) bad++;
+      end
+    end else begin
+      // A clear after the update at 16k + 57 already shows at the handover
+      cleared = 1'b0;
+      for (int n = 16 * k + 58; n < 16 * k + 60; n++) begin
+        if (hold_at[n] || flush_at[n] || lrst_at[U_L2][n]) cleared = 1'b1;
+      end
+      for (int b = 0; b < N_OUT; b++) begin
+        if (cleared ? (dut_v2[b] != '0 || dut_rc2[b] != '0) :
+            (int'($signed(dut_v2[b])) != v2[b] || int'(dut_rc2[b]) != rc2[b]))
+          bad++;
+      end
+    end
+    if (bad != 0) fail($sformatf("layer %0d tick %0d: %0d membranes differ", layer + 1, k, bad));
+    membrane_checks++;
+  endtask
 
   // Checks of the handovers
   int l1_checked = 0;
@@ -394,6 +439,7 @@ module tb_neural;
       for (int b = 0; b < N_L1; b++) exp_l1[b] = s1[k][b];
       if (!l1_valid) fail($sformatf("l1_valid missing for tick %0d", k));
       if (l1_spikes !== exp_l1) fail($sformatf("layer-1 spikes of tick %0d differ", k));
+      check_membranes(0, k);
       if (l1_flags[`TK_NNF_HELD] !== held1[k]) fail($sformatf("layer-1 held flag of tick %0d", k));
       if (l1_flags[`TK_NNF_OVERFLOW] !== (ref_overflow.exists(k) ? ref_overflow[k] : 1'b0)) begin
         fail($sformatf("layer-1 overflow flag of tick %0d", k));
@@ -410,6 +456,7 @@ module tb_neural;
         fail($sformatf(
              "tick %0d: spikes %h/%h flags %b/%b", k, nn_spikes, exp_spikes, nn_flags, exp_flags));
       end
+      check_membranes(1, k);
       if (exp_flags[`TK_NNF_HELD]) held_ticks_seen++;
       nn_spike_count += $countones(nn_spikes);
       nn_checked++;
@@ -424,14 +471,16 @@ module tb_neural;
   int lrst_left[3] = '{0, 0, 0};
   int settle_left[3] = '{0, 0, 0};
 
-  // Count beats and unheld handovers of each unit
+  // Count beats, mismatch pulses and unheld handovers of each unit
   int beats[3] = '{0, 0, 0};
+  int mismatch_pulses[3] = '{0, 0, 0};
   bit [2:0] unheld_seen;
   bit checks_off = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int u = 0; u < 3; u++) if (heartbeat[u]) beats[u]++;
+      for (int u = 0; u < 3; u++) if (tmr_mismatch[u]) mismatch_pulses[u]++;
       if (spk_valid && !spk_held) unheld_seen[U_ENC] = 1'b1;
       if (l1_valid && !l1_flags[`TK_NNF_HELD]) unheld_seen[U_L1] = 1'b1;
       if (nn_valid && !nn_flags[`TK_NNF_HELD]) unheld_seen[U_L2] = 1'b1;
@@ -569,6 +618,128 @@ module tb_neural;
       1: u_neuron_l1.g_core[2].u_core.g_bank[1].u_bank.`TB_RAM_MEM[j>>2] = word;
       2: u_neuron_l1.g_core[2].u_core.g_bank[2].u_bank.`TB_RAM_MEM[j>>2] = word;
       default: u_neuron_l1.g_core[2].u_core.g_bank[3].u_bank.`TB_RAM_MEM[j>>2] = word;
+    endcase
+  endtask
+
+  // Flip one bit of one copy of a triplet, chosen by r
+`define TB_FLIP(path, r) \
+    case ((r) % 3) \
+      0: path.copy0_reg = path.copy0_reg ^ (1 << (((r) / 3) % $bits(path.copy0_reg))); \
+      1: path.copy1_reg = path.copy1_reg ^ (1 << (((r) / 3) % $bits(path.copy1_reg))); \
+      default: path.copy2_reg = path.copy2_reg ^ (1 << (((r) / 3) % $bits(path.copy2_reg))); \
+    endcase
+
+  // Sequencer and per-tick flag triplets, returning the unit upset
+  localparam N_CONTROL = 26;
+
+  task automatic upset_control(int target, int unsigned r, output int unit);
+    unit = target < 4 ? U_ENC : (target < 15 ? U_L1 : U_L2);
+    case (target)
+      0: `TB_FLIP(u_spike_enc.u_phase, r)
+      1: `TB_FLIP(u_spike_enc.u_last, r)
+      2: `TB_FLIP(u_spike_enc.u_run, r)
+      3: `TB_FLIP(u_spike_enc.u_output, r)
+      4: `TB_FLIP(u_neuron_l1.u_phase, r)
+      5: `TB_FLIP(u_neuron_l1.u_schedule, r)
+      6: `TB_FLIP(u_neuron_l1.u_in_flags, r)
+      7: `TB_FLIP(u_neuron_l1.u_tick_in_flags, r)
+      8: `TB_FLIP(u_neuron_l1.u_flush_delay, r)
+      9: `TB_FLIP(u_neuron_l1.u_held, r)
+      10: `TB_FLIP(u_neuron_l1.u_uncorr, r)
+      11: `TB_FLIP(u_neuron_l1.u_primed, r)
+      12: `TB_FLIP(u_neuron_l1.u_output, r)
+      13: `TB_FLIP(u_neuron_l1.u_increment, r)
+      14: `TB_FLIP(u_neuron_l1.u_init_count, r)
+      15: `TB_FLIP(u_neuron_l2.u_phase, r)
+      16: `TB_FLIP(u_neuron_l2.u_schedule, r)
+      17: `TB_FLIP(u_neuron_l2.u_in_flags, r)
+      18: `TB_FLIP(u_neuron_l2.u_tick_in_flags, r)
+      19: `TB_FLIP(u_neuron_l2.u_held, r)
+      20: `TB_FLIP(u_neuron_l2.u_uncorr, r)
+      21: `TB_FLIP(u_neuron_l2.u_tick_flags, r)
+      22: `TB_FLIP(u_neuron_l2.u_primed, r)
+      23: `TB_FLIP(u_neuron_l2.u_output, r)
+      24: `TB_FLIP(u_neuron_l2.u_increment, r)
+      default: `TB_FLIP(u_neuron_l2.u_init_count, r)
+    endcase
+  endtask
+
+  // Port, memory port and write-back registers of layer-1 core 2 and layer-2 output 3. The
+  // triplets return their unit; the code words (write word, held host row, held write-back)
+  // return -1, as they raise no mismatch.
+  localparam N_PORT = 14;
+
+  task automatic upset_port(int target, int unsigned r, output int unit);
+    int b;
+    b = int'((r / 3) % 63);
+    unit = target < 7 ? U_L1 : U_L2;
+    case (target)
+      0: `TB_FLIP(u_neuron_l1.u_port.u_state, r)
+      1: `TB_FLIP(u_neuron_l1.u_port.u_request, r)
+      2: begin
+        case (r % 4)
+          0: `TB_FLIP(u_neuron_l1.g_core[2].u_core.g_bank[0].u_bank.u_port, r / 4)
+          1: `TB_FLIP(u_neuron_l1.g_core[2].u_core.g_bank[1].u_bank.u_port, r / 4)
+          2: `TB_FLIP(u_neuron_l1.g_core[2].u_core.g_bank[2].u_bank.u_port, r / 4)
+          default: `TB_FLIP(u_neuron_l1.g_core[2].u_core.g_bank[3].u_bank.u_port, r / 4)
+        endcase
+      end
+      3: begin
+        case (r % 4)
+          0: `TB_FLIP(u_neuron_l1.g_core[2].u_core.g_bank[0].u_bank.u_scrub, r / 4)
+          1: `TB_FLIP(u_neuron_l1.g_core[2].u_core.g_bank[1].u_bank.u_scrub, r / 4)
+          2: `TB_FLIP(u_neuron_l1.g_core[2].u_core.g_bank[2].u_bank.u_scrub, r / 4)
+          default: `TB_FLIP(u_neuron_l1.g_core[2].u_core.g_bank[3].u_bank.u_scrub, r / 4)
+        endcase
+      end
+      4: begin
+        u_neuron_l1.u_port.code_reg[b] = ~u_neuron_l1.u_port.code_reg[b];
+        unit = -1;
+      end
+      5: begin
+        case (r % 4)
+          0: u_neuron_l1.g_core[2].u_core.g_bank[0].u_bank.wdata_reg[b] =
+                ~u_neuron_l1.g_core[2].u_core.g_bank[0].u_bank.wdata_reg[b];
+          1: u_neuron_l1.g_core[2].u_core.g_bank[1].u_bank.wdata_reg[b] =
+                ~u_neuron_l1.g_core[2].u_core.g_bank[1].u_bank.wdata_reg[b];
+          2: u_neuron_l1.g_core[2].u_core.g_bank[2].u_bank.wdata_reg[b] =
+                ~u_neuron_l1.g_core[2].u_core.g_bank[2].u_bank.wdata_reg[b];
+          default: u_neuron_l1.g_core[2].u_core.g_bank[3].u_bank.wdata_reg[b] =
+                ~u_neuron_l1.g_core[2].u_core.g_bank[3].u_bank.wdata_reg[b];
+        endcase
+        unit = -1;
+      end
+      6: begin
+        case (r % 4)
+          0: u_neuron_l1.g_core[2].u_core.g_bank[0].u_bank.scrub_code_reg[b] =
+                ~u_neuron_l1.g_core[2].u_core.g_bank[0].u_bank.scrub_code_reg[b];
+          1: u_neuron_l1.g_core[2].u_core.g_bank[1].u_bank.scrub_code_reg[b] =
+                ~u_neuron_l1.g_core[2].u_core.g_bank[1].u_bank.scrub_code_reg[b];
+          2: u_neuron_l1.g_core[2].u_core.g_bank[2].u_bank.scrub_code_reg[b] =
+                ~u_neuron_l1.g_core[2].u_core.g_bank[2].u_bank.scrub_code_reg[b];
+          default: u_neuron_l1.g_core[2].u_core.g_bank[3].u_bank.scrub_code_reg[b] =
+                ~u_neuron_l1.g_core[2].u_core.g_bank[3].u_bank.scrub_code_reg[b];
+        endcase
+        unit = -1;
+      end
+      7: `TB_FLIP(u_neuron_l2.u_port.u_state, r)
+      8: `TB_FLIP(u_neuron_l2.u_port.u_request, r)
+      9: `TB_FLIP(u_neuron_l2.g_out[3].u_out.u_bank.u_port, r)
+      10: `TB_FLIP(u_neuron_l2.g_out[3].u_out.u_bank.u_scrub, r)
+      11: begin
+        u_neuron_l2.u_port.code_reg[b] = ~u_neuron_l2.u_port.code_reg[b];
+        unit = -1;
+      end
+      12: begin
+        u_neuron_l2.g_out[3].u_out.u_bank.wdata_reg[b] =
+            ~u_neuron_l2.g_out[3].u_out.u_bank.wdata_reg[b];
+        unit = -1;
+      end
+      default: begin
+        u_neuron_l2.g_out[3].u_out.u_bank.scrub_code_reg[b] =
+            ~u_neuron_l2.g_out[3].u_out.u_bank.scrub_code_reg[b];
+        unit = -1;
+      end
     endcase
   endtask
 
@@ -763,6 +934,160 @@ module tb_neural;
     $display(
         "neural: %0d layer-1 and %0d layer-2 ticks checked, %0d drops, %0d overflow ticks, %0d errors",
         l1_checked, nn_checked, ref_drops, overflow_ticks, errors);
+
+    // A flush at each tick phase: the ticks in flight are held, and the membranes start afresh
+    $display("neural: flush at each tick phase at cycle %0d", cyc);
+    a = 0;
+    for (int q = 0; q < 16; q++) begin
+      int f;
+      int m;
+      int held_outputs;
+      int held_expected;
+      run_ticks(2);
+      while ((cyc % 16) != (q + 15) % 16) next_cycle();
+      for (int b = 0; b < N_L1; b++) if (dut_v1[b] != '0) a++;
+      flush_s = 1'b1;
+      next_cycle();
+      flush_s = 1'b0;
+      f = cyc;
+      m = f / 16;
+      if (f % 16 != q) fail($sformatf("flush landed at phase %0d, not %0d", f % 16, q));
+
+      // Count held outputs handed over from f + 3 to f + 44, and look at the membranes between
+      // the last held update and the first new one of each layer
+      held_outputs = 0;
+      held_expected = (q <= 9) ? 3 : 2;
+      while (cyc < f + 44 || cyc < 16 * m + 50) begin
+        next_cycle();
+        if (nn_valid && cyc >= f + 3 && cyc <= f + 44) begin
+          if (nn_flags[`TK_NNF_HELD]) held_outputs++;
+          if (nn_spikes != '0) fail("held output with spikes");
+        end
+        if (cyc == 16 * m + 30) begin
+          for (int b = 0; b < N_L1; b++) begin
+            if (dut_v1[b] != '0 || dut_rc1[b] != '0)
+              fail($sformatf("flush at phase %0d: layer-1 neuron %0d not cleared", q, b));
+          end
+        end
+        if (cyc == 16 * m + 50) begin
+          for (int b = 0; b < N_OUT; b++) begin
+            if (dut_v2[b] != '0 || dut_rc2[b] != '0)
+              fail($sformatf("flush at phase %0d: layer-2 neuron %0d not cleared", q, b));
+          end
+        end
+      end
+      if (held_outputs != held_expected)
+        fail($sformatf(
+             "flush at phase %0d: %0d held outputs, %0d expected", q, held_outputs, held_expected));
+      run_ticks(3);
+    end
+    if (a == 0) fail("every layer-1 membrane was zero before the flushes");
+
+    // One copy of a sequencer or tick flag triplet upset at a time while the path runs: every
+    // output as the reference, every beat kept, and one mismatch pulse per upset
+    $display("neural: sequencer and tick flag upsets at cycle %0d", cyc);
+    begin
+      int beats_before[3];
+      int mismatch_before[3];
+      int upsets[3];
+      int start;
+      int unit;
+      upsets = '{0, 0, 0};
+      while ((cyc % 16) != 0) next_cycle();
+      start = cyc;
+      beats_before = beats;
+      mismatch_before = mismatch_pulses;
+      for (int t = 0; t < 4 * N_CONTROL; t++) begin
+        repeat (4 + int'(rnd() % 13)) next_cycle();
+        upset_control(t % N_CONTROL, rnd(), unit);
+        upsets[unit]++;
+      end
+      run_ticks(2);
+      while ((cyc % 16) != 0) next_cycle();
+      for (int u = 0; u < 3; u++) begin
+        if (beats[u] - beats_before[u] != (cyc - start) / 16)
+          fail($sformatf("unit %0d beat %0d times in %0d ticks under upsets", u,
+                         beats[u] - beats_before[u], (cyc - start) / 16));
+        if (mismatch_pulses[u] - mismatch_before[u] != upsets[u])
+          fail($sformatf("unit %0d: %0d mismatch pulses for %0d upsets", u,
+                         mismatch_pulses[u] - mismatch_before[u], upsets[u]));
+      end
+    end
+
+    // Upsets into the host port, the memory port and the write-back registers during host writes
+    // and scrubbing, then a full read-back: every row exact, no fault, no mark
+    $display("neural: port and write-back upsets at cycle %0d", cyc);
+    begin
+      int mismatch_before[3];
+      int upsets[3];
+      int faults_before;
+      int bad_rows;
+      upsets = '{0, 0, 0};
+      mismatch_before = mismatch_pulses;
+      faults_before = fault_pulses;
+      hold_s = 1'b1;
+      run_ticks(2);
+      for (int t = 0; t < 6 * N_PORT; t++) begin
+        int target;
+        int layer;
+        int row;
+        int delay;
+        int unit;
+        int unsigned r;
+        target = t % N_PORT;
+        layer = target < 7 ? 0 : 1;
+        row = layer == 0 ? int'(rnd() % ROWS) : int'(rnd() % N_CORES);
+        data = random_row(layer == 0 ? N_SPK : 256);
+        delay = int'(rnd() % 24);
+        r = rnd();
+
+        // Give a row of the same memory a single-bit error to keep the write-back busy
+        if (layer == 0) flip_l1(2, int'(rnd() % ROWS), int'(rnd() % 63));
+        else flip_l2(3, int'(rnd() % N_CORES), int'(rnd() % 63), -1);
+        fork
+          wt_access(1, layer, layer == 0 ? 2 : 3, row, data, err, rdata, status);
+          begin
+            repeat (delay) next_cycle();
+            upset_port(target, r, unit);
+            if (unit >= 0) upsets[unit]++;
+          end
+        join
+
+        // Keep the next upset apart, so that each gives its own mismatch pulse
+        repeat (3) next_cycle();
+        if (err) fail("write refused under port upsets");
+        if (layer == 0) l1_row[2][row] = data;
+        else l2_row[3][row] = data;
+      end
+      run_ticks(3);
+
+      // Read every row back
+      bad_rows = 0;
+      for (int c = 0; c < N_CORES; c++) begin
+        for (int j = 0; j < ROWS; j++) begin
+          wt_access(0, 0, c, j, '0, err, rdata, status);
+          if (err || rdata !== l1_row[c][j] || status[1]) bad_rows++;
+        end
+      end
+      for (int n = 0; n < N_OUT; n++) begin
+        for (int c = 0; c < N_CORES; c++) begin
+          wt_access(0, 1, n, c, '0, err, rdata, status);
+          if (err || rdata !== l2_row[n][c] || status[1]) bad_rows++;
+        end
+      end
+      if (bad_rows != 0) fail($sformatf("%0d rows differ after port upsets", bad_rows));
+      if (fault_pulses != faults_before || l1_invalid != '0 || l2_invalid != '0)
+        fail($sformatf("port upsets: %0d faults, invalid %h/%h", fault_pulses - faults_before,
+                       l1_invalid, l2_invalid));
+      for (int u = U_L1; u <= U_L2; u++) begin
+        if (mismatch_pulses[u] - mismatch_before[u] != upsets[u])
+          fail($sformatf("unit %0d: %0d mismatch pulses for %0d port upsets", u,
+                         mismatch_pulses[u] - mismatch_before[u], upsets[u]));
+      end
+      hold_s = 1'b0;
+      run_ticks(4);
+      $display("neural: %0d membrane checks, %0d errors", membrane_checks, errors);
+    end
 
     // Each tick sequencer in turn pushed out of step: its beat stops and its ticks read held
     // until its local reset. The reference model is left behind from here on.

@@ -39,6 +39,7 @@ module tb_neuron_core;
   wire uncorr;
   wire [2:0] corrected;
   wire [2:0] new_mark;
+  wire mismatch;
 
   always #5 clk = ~clk;
 
@@ -75,8 +76,16 @@ module tb_neuron_core;
       .invalid_o       (invalid),
       .uncorr_o        (uncorr),
       .corrected_o     (corrected),
-      .new_mark_o      (new_mark)
+      .new_mark_o      (new_mark),
+      .mismatch_o      (mismatch)
   );
+
+  // No upset is injected here, so no triplet may disagree
+  int mismatch_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && mismatch) mismatch_cycles++;
+  end
 
   // Seeded generator
   int unsigned seed = 1;
@@ -503,6 +512,10 @@ module tb_neuron_core;
     end
     run_ticks(4);
 
+    if (mismatch_cycles != 0) begin
+      errors++;
+      $display("ERROR triplet mismatch in %0d cycles without upsets", mismatch_cycles);
+    end
     if (seen_spike == 0 || seen_refractory == 0) begin
       errors++;
       $display("ERROR no spike or refractory case seen");
