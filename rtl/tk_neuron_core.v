@@ -10,7 +10,7 @@ module tk_neuron_core #(
     input rst_n,
     input local_rst_i,
     input init_i,
-    input [`TK_TICK_W-1:0] phase_i,
+    input [`TK_TICK_W-1:0] phase_next_i,
     input clear_i,
     input held_i,
     input [N_SPK-1:0] spk_i,
@@ -45,11 +45,27 @@ module tk_neuron_core #(
   localparam [SW-1:0] PHASE_UPDATE = 5;
   localparam [SW-1:0] PHASE_FIRST = 4;
 
-  wire [SW-1:0] slot_next = phase_i + 1'b1;
-  wire [SW-1:0] dec_slot = phase_i - DEC_OFFSET;
-  wire calc = (phase_i == PHASE_CALC);
-  wire update = (phase_i == PHASE_UPDATE);
-  wire first = (phase_i == PHASE_FIRST);
+  // Own triplet of the tick sequencer, loaded with the layer's next phase, which keeps the
+  // layer-wide fanout off the decode below
+  wire [SW-1:0] phase;
+  wire phase_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(SW)
+  ) u_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (phase_next_i),
+      .q_o       (phase),
+      .mismatch_o(phase_mismatch)
+  );
+
+  wire [SW-1:0] slot_next = phase + 1'b1;
+  wire [SW-1:0] dec_slot = phase - DEC_OFFSET;
+  wire calc = (phase == PHASE_CALC);
+  wire update = (phase == PHASE_UPDATE);
+  wire first = (phase == PHASE_FIRST);
 
   // Spike inputs padded to the source index space
   wire [SRC_SPACE-1:0] spk_space;
@@ -194,7 +210,7 @@ module tk_neuron_core #(
   assign uncorr_o = |bank_double;
   assign corrected_o = {2'b00, bank_corrected[0]} + {2'b00, bank_corrected[1]} +
       {2'b00, bank_corrected[2]} + {2'b00, bank_corrected[3]};
-  assign mismatch_o = |bank_mismatch;
+  assign mismatch_o = phase_mismatch || (|bank_mismatch);
   assign new_mark_o = {2'b00, bank_new_mark[0]} + {2'b00, bank_new_mark[1]} +
       {2'b00, bank_new_mark[2]} + {2'b00, bank_new_mark[3]};
 

@@ -255,7 +255,7 @@ module tk_neuron_l2 #(
           .rst_n           (rst_n),
           .local_rst_i     (local_rst_i),
           .init_i          (init),
-          .phase_i         (schedule_reg),
+          .phase_next_i    (phase_next),
           .clear_i         (clear),
           .held_i          (tick_held),
           .l1_spikes_i     (l1_spikes_reg),

@@ -10,7 +10,7 @@ module tk_neuron_out #(
     input rst_n,
     input local_rst_i,
     input init_i,
-    input [`TK_TICK_W-1:0] phase_i,
+    input [`TK_TICK_W-1:0] phase_next_i,
     input clear_i,
     input held_i,
     input [N_CORES*N_NPC-1:0] l1_spikes_i,
@@ -44,11 +44,28 @@ module tk_neuron_out #(
   localparam [SW-1:0] PHASE_CALC = 8;
   localparam [SW-1:0] PHASE_UPDATE = 9;
 
-  wire [SW-1:0] slot_next = phase_i + 1'b1 - READ_OFFSET;
-  wire [SW-1:0] dec_slot = phase_i - DEC_OFFSET;
-  wire first = (phase_i == PHASE_FIRST);
-  wire calc = (phase_i == PHASE_CALC);
-  wire update = (phase_i == PHASE_UPDATE);
+  // Own triplet of the tick sequencer, loaded with the layer's next phase, which keeps the
+  // layer-wide fanout off the decode below
+  wire [SW-1:0] phase;
+  wire phase_mismatch;
+  wire bank_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(SW)
+  ) u_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (phase_next_i),
+      .q_o       (phase),
+      .mismatch_o(phase_mismatch)
+  );
+
+  wire [SW-1:0] slot_next = phase + 1'b1 - READ_OFFSET;
+  wire [SW-1:0] dec_slot = phase - DEC_OFFSET;
+  wire first = (phase == PHASE_FIRST);
+  wire calc = (phase == PHASE_CALC);
+  wire update = (phase == PHASE_UPDATE);
 
   wire [`TK_ROW_DATA_W-1:0] bank_data;
   wire bank_single;
@@ -73,7 +90,7 @@ module tk_neuron_out #(
       .marked_o    (invalid_o),
       .corrected_o (corrected_o),
       .new_mark_o  (new_mark_o),
-      .mismatch_o  (mismatch_o)
+      .mismatch_o  (bank_mismatch)
   );
 
   // Gate row r by the spikes of core r
@@ -173,5 +190,6 @@ module tk_neuron_out #(
   assign rd_single_o = bank_single;
   assign rd_double_o = bank_double;
   assign uncorr_o = bank_double && row_used;
+  assign mismatch_o = phase_mismatch || bank_mismatch;
 
 endmodule

@@ -118,7 +118,7 @@ endmodule
 bind tk_neuron_core tk_neuron_core_chk u_tk_neuron_core_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .phase_i    (phase_i),
+    .phase_i    (phase),
     .uncorr_o   (uncorr_o),
     .invalid_o  (invalid_o),
     .corrected_o(corrected_o),

@@ -630,11 +630,13 @@ module tb_neural;
     endcase
 
   // Sequencer and per-tick flag triplets, returning the unit upset
-  localparam N_CONTROL = 26;
+  localparam N_CONTROL = 28;
 
   task automatic upset_control(int target, int unsigned r, output int unit);
-    unit = target < 4 ? U_ENC : (target < 15 ? U_L1 : U_L2);
+    unit = target < 4 ? U_ENC : ((target < 15 || target == 26) ? U_L1 : U_L2);
     case (target)
+      26: `TB_FLIP(u_neuron_l1.g_core[5].u_core.u_phase, r)
+      27: `TB_FLIP(u_neuron_l2.g_out[9].u_out.u_phase, r)
       0: `TB_FLIP(u_spike_enc.u_phase, r)
       1: `TB_FLIP(u_spike_enc.u_last, r)
       2: `TB_FLIP(u_spike_enc.u_run, r)
@@ -1022,7 +1024,11 @@ module tb_neural;
       int upsets[3];
       int faults_before;
       int bad_rows;
+      int l1_touched[ROWS];
+      int l2_touched[N_CORES];
       upsets = '{0, 0, 0};
+      for (int j = 0; j < ROWS; j++) l1_touched[j] = -100000;
+      for (int j = 0; j < N_CORES; j++) l2_touched[j] = -100000;
       mismatch_before = mismatch_pulses;
       faults_before = fault_pulses;
       hold_s = 1'b1;
@@ -1041,9 +1047,22 @@ module tb_neural;
         delay = int'(rnd() % 24);
         r = rnd();
 
-        // Give a row of the same memory a single-bit error to keep the write-back busy
-        if (layer == 0) flip_l1(2, int'(rnd() % ROWS), int'(rnd() % 63));
-        else flip_l2(3, int'(rnd() % N_CORES), int'(rnd() % 63), -1);
+        // Give another row of the same memory a single-bit error to keep the write-back busy.
+        // Only a row untouched for 20 ticks is taken, so that no row collects two errors.
+        for (int tries = 0; tries < 8; tries++) begin
+          int victim;
+          victim = layer == 0 ? int'(rnd() % ROWS) : int'(rnd() % N_CORES);
+          if (victim != row && layer == 0 && cyc - l1_touched[victim] > 320) begin
+            flip_l1(2, victim, int'(rnd() % 63));
+            l1_touched[victim] = cyc;
+            break;
+          end
+          if (victim != row && layer == 1 && cyc - l2_touched[victim] > 320) begin
+            flip_l2(3, victim, int'(rnd() % 63), -1);
+            l2_touched[victim] = cyc;
+            break;
+          end
+        end
         fork
           wt_access(1, layer, layer == 0 ? 2 : 3, row, data, err, rdata, status);
           begin
@@ -1056,8 +1075,13 @@ module tb_neural;
         // Keep the next upset apart, so that each gives its own mismatch pulse
         repeat (3) next_cycle();
         if (err) fail("write refused under port upsets");
-        if (layer == 0) l1_row[2][row] = data;
-        else l2_row[3][row] = data;
+        if (layer == 0) begin
+          l1_row[2][row] = data;
+          l1_touched[row] = cyc;
+        end else begin
+          l2_row[3][row] = data;
+          l2_touched[row] = cyc;
+        end
       end
       run_ticks(3);
 

@@ -58,7 +58,7 @@ module tb_neuron_core;
       .rst_n           (rst_n),
       .local_rst_i     (1'b0),
       .init_i          (init),
-      .phase_i         (phase),
+      .phase_next_i    (phase + 4'd1),
       .clear_i         (clear),
       .held_i          (held),
       .spk_i           (spk),
