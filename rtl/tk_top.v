@@ -427,7 +427,8 @@ module tk_top #(
       .spk_overflow_o(spk_overflow),
       .spk_held_o    (spk_held),
       .drop_count_o  (spk_drop_count),
-      .heartbeat_o   (heartbeat[`TK_UNIT_SPIKE])
+      .heartbeat_o   (heartbeat[`TK_UNIT_SPIKE]),
+      .tmr_mismatch_o(unit_mismatch[`TK_UNIT_SPIKE])
   );
 
   // Layer-1 array
@@ -466,7 +467,8 @@ module tk_top #(
       .ecc_fault_o          (l1_ecc_fault),
       .corrected_count_o    (l1_corrected),
       .uncorrectable_count_o(l1_uncorrectable),
-      .heartbeat_o          (heartbeat[`TK_UNIT_L1])
+      .heartbeat_o          (heartbeat[`TK_UNIT_L1]),
+      .tmr_mismatch_o       (unit_mismatch[`TK_UNIT_L1])
   );
 
   // Layer 2 and readout
@@ -504,7 +506,8 @@ module tk_top #(
       .ecc_fault_o          (l2_ecc_fault),
       .corrected_count_o    (l2_corrected),
       .uncorrectable_count_o(l2_uncorrectable),
-      .heartbeat_o          (heartbeat[`TK_UNIT_L2])
+      .heartbeat_o          (heartbeat[`TK_UNIT_L2]),
+      .tmr_mismatch_o       (unit_mismatch[`TK_UNIT_L2])
   );
 
   // Trigger engines and decision
@@ -656,9 +659,6 @@ module tk_top #(
   );
 
   // Count corrected upsets by group
-  assign unit_mismatch[`TK_UNIT_SPIKE] = 1'b0;
-  assign unit_mismatch[`TK_UNIT_L1] = 1'b0;
-  assign unit_mismatch[`TK_UNIT_L2] = 1'b0;
   assign unit_mismatch[`TK_UNIT_CFG] = 1'b0;
 
   tk_upset_count u_upset_count (
