@@ -558,7 +558,8 @@ Safe        the cycle in which the watchdog requests safe mode, which is the fir
 
 The engine takes a pending request at cycle s. When the engine is idle, s = r + 1.
 When a sequence is running, the request waits, and s is the cycle after that
-sequence's settle time ends (f + 129 of that sequence). When several requests
+sequence's settle time ends (f + 129 of that sequence), or s + 455 of a refused
+sequence that no mask request joined. When several requests
 are pending at s, a safe request is taken first, then a host request, then a
 mask request. A mask request that is pending at s joins a safe or host sequence.
 
@@ -583,11 +584,6 @@ event that opens at i - 1 holds the drain until t0 + L + 1. The pending
 auto-mask is applied at cycle d + 1, and the monitor sees the new active mask
 from d + 2.
 
-A host commit refused by its check sets COMMIT_REFUSED at cycle s + 454. If no
-mask request joined it, the sequence ends there and the engine is idle from
-s + 454, so no window is inhibited. If a mask request joined it, the sequence
-goes on from the inhibit as a mask-only sequence.
-
 Windows are inhibited, and the cycles are dead, from i to f + 128 inclusive.
 STATUS.COMMIT_BUSY is high from r + 1 to f + 128, and longer while another
 request is pending.
@@ -602,19 +598,86 @@ sequence before any pending host commit.
 From the accepted write to CTRL.COMMIT until the copy ends, every APB access to
 the shadow set (0x1000 to 0x16FF) is held with PREADY low, and completes after
 the copy. So the commit applies exactly the shadow set as it was when the
-commit was requested.
+commit was requested. The hold lasts from r + 1 to f - 1, and longer while
+another host request is pending. A held access goes on in the first cycle
+after the hold, as an access whose PENABLE cycle falls there: a write has
+PREADY high one cycle later and a read four cycles later. An access held by a
+sequence with flush f therefore completes with PREADY high in f + 1 (write) or
+f + 4 (read).
 
 After reset the configuration unit fills the shadow set with the reset values
 (STATUS.INIT_BUSY, 455 cycles), holding every APB access with PREADY low.
 The active set starts at the reset values.
 
+Refused commit
+^^^^^^^^^^^^^^
+
+A host commit refused by its check sets COMMIT_REFUSED at cycle s + 454 and
+copies nothing. The shadow hold of a refused sequence ends with cycle s + 454,
+whether or not a mask request joined it, so a held shadow access goes on in
+s + 455. A held write then has PREADY low to s + 455 and high in s + 456, and a
+held read has PREADY low to s + 458 and high in s + 459. If another host
+request is pending, the hold goes on into that request's sequence instead.
+
+If no mask request joined the refused sequence, s + 454 is its last cycle. No
+window is inhibited, STATUS.COMMIT_BUSY is high from r + 1 to s + 454 (and
+longer while another request is pending), and a waiting request is taken at
+s + 455. A host request written during the check is such a waiting request.
+
+If a mask request joined it, the sequence goes on as a mask-only sequence from
+the inhibit at i = s + 454, with the drain, the mask applied at d + 1, the
+flush f = d + 2 and the settle to f + 128. COMMIT_BUSY then stays high to
+f + 128, and a waiting request is taken at f + 129, as for any sequence.
+
+Safe load
+^^^^^^^^^
+
+A safe request is served by a safe sequence, ahead of any waiting host or mask
+request. With the engine idle, s = r + 1. The inhibit starts at i = s + 1, the
+drain ends at d as above, the built-in set is copied from d + 1 to d + 454, the
+flush is f = d + 455 and windows open again from f + 129. STATUS.SAFE_MODE
+reads 1 from cycle d + 2. A host commit that passes its check clears it from
+its own d + 2.
+
+SAFE_MODE is raised to the fault log in cycle d + 2 of a safe sequence that
+starts with STATUS.SAFE_MODE at 0. A safe load in safe mode raises no
+SAFE_MODE fault. The log order rule of the fault log then gives the cycle in
+which the entry is written and its time tag.
+
+Active set CRC
+^^^^^^^^^^^^^^
+
 CFG_CRC holds the CRC-32 (as for messages) of the active set, taken as the 448
 shadow words in index order with reserved bits and unmapped words as zero. It
-is computed during each copy, and recomputed continuously from the active set.
-A mismatch is reported as a configuration fault once the CRC of two sweeps in a
-row differs from CFG_CRC, and again only after a sweep has matched. The copy
-CRC, the read-back word and the sweep's position are triplicated, so a single
-upset in them never raises CFG_CRC.
+is computed from the active set as each copy loads it and reads the new value
+from f + 1 (from cycle 455 after the global reset). The sweep recomputes it
+continuously and reports a mismatch as a CFG_CRC fault.
+
+The sweep reads one active word a cycle in index order, so a pass over the set
+takes 448 cycles. It reads word k in every cycle n with (n - n0) mod 448 = k,
+where n0 is cycle 0 after the global reset, or the first cycle after a local
+reset of CFG. A pass is judged in the cycle after it reads word 447. It matches
+when the CRC of the words as it read them equals CFG_CRC, and mismatches
+otherwise. A pass that reads any word while the engine loads the active set
+(cycles 0 to 454 after the global reset, and d + 1 to d + 454 of a host or
+safe sequence) is not judged, and that copy clears a mismatch seen before it.
+A local reset of CFG also clears it.
+
+CFG_CRC is raised in cycle e + 2, where e is the cycle in which the second of
+two mismatching passes in a row reads word 447. Passes that are not judged do
+not break the row. After a CFG_CRC fault, no further one is raised until a pass
+has matched or a local reset of CFG has ended. The safe sequence that follows
+has its request at r = e + 3.
+
+For example, when active word k changes in cycle c (an upset in all three
+copies) and nothing else changes, the first mismatching pass is the first
+judged pass that reads word k in cycle c or later. If that pass reads word 0
+in cycle p, CFG_CRC is raised in p + 897 and the safe request is at p + 898.
+After a copy, the first pass that can be judged reads word 0 in the first
+cycle n at or after d + 455 with (n - n0) mod 448 = 0.
+
+The copy CRC, the read-back word and the sweep's position are triplicated, so
+a single upset in them never raises CFG_CRC.
 
 Shadow scrubber
 ^^^^^^^^^^^^^^^
@@ -1172,7 +1235,7 @@ Requests that meet
 ==============================================  ============================================================
 Case                                            Outcome
 ==============================================  ============================================================
-Shadow access during a host commit              Held with PREADY low until the copy ends, then completed
+Shadow access during a host commit              Held with PREADY low until the copy ends (s + 454 if refused), then completed
 CTRL.COMMIT written during a sequence           Pending; served by the next sequence. Two writes make one commit
 Host commit and mask update in one cycle        One sequence applies both
 Safe-mode request during a sequence             The sequence completes; the safe load is the next sequence
