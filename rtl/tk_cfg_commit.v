@@ -77,6 +77,7 @@ module tk_cfg_commit #(
   localparam [IW-1:0] READBACK_DELAY = 5;
   localparam [IW-1:0] CRC_DELAY = 6;
   localparam [IW-1:0] CHECK_LAST = `TK_CFG_WORDS + 4;
+  localparam [IW-1:0] REFUSE_LAST = `TK_CFG_WORDS + 5;
   localparam [IW-1:0] COPY_LAST = `TK_CFG_WORDS + 5;
   localparam [IW-1:0] INIT_LAST = `TK_CFG_WORDS + 6;
   localparam [IW-1:0] INHIBIT_LAST = 1;
@@ -407,20 +408,32 @@ module tk_cfg_commit #(
           fail_index_d = check_index;
         end
         if (step_q == CHECK_LAST) begin
-          step_d = 0;
           if (check_fail_q) begin
             refused_d = 1'b1;
             refused_index_d = fail_index_q;
-            seq_host_d = 1'b0;
-            state_d = seq_mask_q ? ST_INHIBIT : ST_IDLE;
+            if (seq_mask_q) begin
+              state_d = ST_INHIBIT;
+              step_d  = 0;
+            end
           end else begin
             refused_d = 1'b0;
-            state_d   = ST_INHIBIT;
+            state_d = ST_INHIBIT;
+            step_d = 0;
           end
+        end
+
+        // End a refused sequence one cycle after its check, hold included
+        if (step_q == REFUSE_LAST) begin
+          state_d = ST_IDLE;
+          step_d = 0;
+          seq_host_d = 1'b0;
         end
       end
 
       ST_INHIBIT: begin
+        // Drop the host part of a refused sequence that a mask request joined,
+        // one cycle into its inhibit, so its shadow hold ends as a lone refusal's
+        if (check_fail_q) seq_host_d = 1'b0;
         if (step_q == INHIBIT_LAST) begin
           state_d = ST_DRAIN;
           step_d  = 0;
@@ -487,7 +500,7 @@ module tk_cfg_commit #(
   always @(*) begin
     case (state_q)
       ST_INIT: step_ok = (step_q <= INIT_LAST);
-      ST_CHECK: step_ok = (step_q <= CHECK_LAST);
+      ST_CHECK: step_ok = (step_q <= REFUSE_LAST);
       ST_INHIBIT: step_ok = (step_q <= INHIBIT_LAST);
       ST_COPY: step_ok = (step_q <= COPY_LAST);
       ST_SETTLE: step_ok = (step_q <= SETTLE_LAST);

@@ -690,6 +690,7 @@ module tb_cfg;
 
   `include "tb_cfg_tests.svh"
   `include "tb_cfg_scrub_tests.svh"
+  `include "tb_cfg_harden_tests.svh"
 
   initial begin
     int seed = 1;
@@ -714,6 +715,7 @@ module tb_cfg;
       "cfg_scrub_meet": test_scrub_meet();
       "cfg_stuck": test_stuck();
       "cfg_flop_upset": test_flop_upset();
+      "cfg_refuse_timing": test_refuse_timing();
       default: fail({"unknown test ", test_name});
     endcase
     if (heartbeat_gap_max > 64 && !stuck_expected) fail($sformatf("heartbeat gap of %0d cycles", heartbeat_gap_max));
