@@ -59,9 +59,10 @@ module tk_cfg_sweep (
   wire pass_match = pass_end & clean_next & (~crc_next == cfg_crc_i);
   wire sweep_reset = ~rst_n | local_rst_i;
 
-  // Report a mismatch seen on two passes in a row, once until a pass matches
+  // Report a mismatch seen on two passes in a row, once until a pass matches.
+  // A copy forgets a mismatch seen before it, as CFG_CRC changes with the copy.
   always @(*) begin
-    mismatch_d = mismatch_q;
+    mismatch_d = mismatch_q & ~word_own_q;
     armed_d = armed_q;
     if (pass_match) begin
       mismatch_d = 1'b0;
