@@ -679,6 +679,12 @@ cycle n at or after d + 455 with (n - n0) mod 448 = 0.
 The copy CRC, the read-back word and the sweep's position are triplicated, so
 a single upset in them never raises CFG_CRC.
 
+The APB slave keeps its transfer state, its response flags, the captured
+address, data and strobes of the access, and the row address and data of a
+weight command in triplets. A single upset in them never starts a health or
+weight request, changes a held write, ends an access early, or holds PREADY
+beyond the bounds above.
+
 Shadow scrubber
 ^^^^^^^^^^^^^^^
 

@@ -17,8 +17,8 @@ module tk_cfg_apb #(
     input      [              31:0] s_apb_pwdata,
     input      [               3:0] s_apb_pstrb,
     output reg [              31:0] s_apb_prdata,
-    output reg                      s_apb_pready,
-    output reg                      s_apb_pslverr,
+    output                          s_apb_pready,
+    output                          s_apb_pslverr,
 
     input                   init_busy_i,
     input                   shadow_hold_i,
@@ -53,23 +53,23 @@ module tk_cfg_apb #(
     output masklog_pop_o,
 
     // Health monitor rate read
-    output reg                  rate_rd_req_o,
-    input                       rate_rd_ack_i,
-    input      [`TK_RATE_W-1:0] rate_rd_data_i,
+    output                  rate_rd_req_o,
+    input                   rate_rd_ack_i,
+    input  [`TK_RATE_W-1:0] rate_rd_data_i,
 
     // Weight access
-    output reg                                     wt_req_o,
-    output reg                                     wt_write_o,
-    output     [`TK_WADDR_IDX_W+`TK_WADDR_ROW_W:0] wt_addr_o,
-    output     [               `TK_ROW_DATA_W-1:0] wt_wdata_o,
-    input                                          l1_wt_ack_i,
-    input                                          l1_wt_err_i,
-    input      [               `TK_ROW_DATA_W-1:0] l1_wt_rdata_i,
-    input      [                              1:0] l1_wt_status_i,
-    input                                          l2_wt_ack_i,
-    input                                          l2_wt_err_i,
-    input      [               `TK_ROW_DATA_W-1:0] l2_wt_rdata_i,
-    input      [                              1:0] l2_wt_status_i,
+    output                                     wt_req_o,
+    output                                     wt_write_o,
+    output [`TK_WADDR_IDX_W+`TK_WADDR_ROW_W:0] wt_addr_o,
+    output [               `TK_ROW_DATA_W-1:0] wt_wdata_o,
+    input                                      l1_wt_ack_i,
+    input                                      l1_wt_err_i,
+    input  [               `TK_ROW_DATA_W-1:0] l1_wt_rdata_i,
+    input  [                              1:0] l1_wt_status_i,
+    input                                      l2_wt_ack_i,
+    input                                      l2_wt_err_i,
+    input  [               `TK_ROW_DATA_W-1:0] l2_wt_rdata_i,
+    input  [                              1:0] l2_wt_status_i,
 
     output [31:0] ctrl_o,
     output [31:0] nn_waddr_o,
@@ -97,22 +97,27 @@ module tk_cfg_apb #(
   localparam [STATE_W-1:0] ST_WEIGHT = 3'd4;
   localparam [STATE_W-1:0] ST_RESP = 3'd5;
 
-  reg [STATE_W-1:0] state_reg;
+  wire [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
-  reg [AW-1:0] addr_reg;
-  reg write_reg;
-  reg [31:0] wdata_reg;
-  reg [3:0] strb_reg;
+  wire [AW-1:0] addr_reg;
+  wire write_reg;
+  wire [31:0] wdata_reg;
+  wire [3:0] strb_reg;
 
   // Weight access registers
-  reg [WA_W-1:0] nn_waddr_reg;
-  reg [31:0] nn_wdata_lo_reg;
-  reg [HI_W-1:0] nn_wdata_hi_reg;
+  wire [WA_W-1:0] nn_waddr_reg;
+  wire [31:0] nn_wdata_lo_reg;
+  wire [HI_W-1:0] nn_wdata_hi_reg;
   reg [31:0] nn_rdata_lo_reg;
   reg [HI_W-1:0] nn_rdata_hi_reg;
   reg [1:0] nn_wstatus_reg;
 
-  wire transfer_reset = ~rst_n | local_rst_i;
+  // Triplet mismatch flags
+  wire unused_mismatch_control;
+  wire unused_mismatch_request;
+  wire unused_mismatch_waddr;
+  wire unused_mismatch_wdata_lo;
+  wire unused_mismatch_wdata_hi;
 
   // Held access
   wire st_eval = (state_reg == ST_EVAL);
@@ -188,18 +193,47 @@ module tk_cfg_apb #(
   wire weight_read_done = (state_reg == ST_WEIGHT) & weight_ack & ~weight_err & ~wt_write_o &
       ~weight_abort;
 
+  // Keep the row address and data of a weight write in triplets, because an
+  // upset between the register writes and the command would store a wrong row
+  tk_tmr_reg #(
+      .WIDTH(WA_W)
+  ) u_waddr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (reg_write & addr_waddr),
+      .d_i       (wdata_reg[WA_W-1:0]),
+      .q_o       (nn_waddr_reg),
+      .mismatch_o(unused_mismatch_waddr)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(32)
+  ) u_wdata_lo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (reg_write & addr_wdata_lo),
+      .d_i       (wdata_reg),
+      .q_o       (nn_wdata_lo_reg),
+      .mismatch_o(unused_mismatch_wdata_lo)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(HI_W)
+  ) u_wdata_hi (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (reg_write & addr_wdata_hi),
+      .d_i       (wdata_reg[HI_W-1:0]),
+      .q_o       (nn_wdata_hi_reg),
+      .mismatch_o(unused_mismatch_wdata_hi)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      nn_waddr_reg <= {WA_W{1'b0}};
-      nn_wdata_lo_reg <= 32'd0;
-      nn_wdata_hi_reg <= {HI_W{1'b0}};
       nn_rdata_lo_reg <= 32'd0;
       nn_rdata_hi_reg <= {HI_W{1'b0}};
-      nn_wstatus_reg <= 2'd0;
+      nn_wstatus_reg  <= 2'd0;
     end else begin
-      if (reg_write && addr_waddr) nn_waddr_reg <= wdata_reg[WA_W-1:0];
-      if (reg_write && addr_wdata_lo) nn_wdata_lo_reg <= wdata_reg;
-      if (reg_write && addr_wdata_hi) nn_wdata_hi_reg <= wdata_reg[HI_W-1:0];
       if (weight_read_done) begin
         nn_rdata_lo_reg <= weight_rdata[31:0];
         nn_rdata_hi_reg <= weight_rdata[`TK_ROW_DATA_W-1:32];
@@ -289,35 +323,54 @@ module tk_cfg_apb #(
     if (respond) state_next = ST_RESP;
   end
 
+  // Keep the transfer state, the response and the command kind in one triplet,
+  // because a single upset in them could start a health or weight request with
+  // no access, turn a weight read into a write, or end an access early. The
+  // health and weight requests decode the voted state.
+  localparam CONTROL_W = STATE_W + 3;
+
+  wire pready_q;
+  wire pslverr_q;
+  wire wt_write_q;
+  wire wt_write_d = command_start ? command[`TK_WCMD_WRITE] : wt_write_q;
+
+  tk_tmr_reg #(
+      .WIDTH(CONTROL_W)
+  ) u_control (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_i(1'b1),
+      .d_i       (local_rst_i ? {ST_IDLE, 3'b000} :
+                                {state_next, respond, respond & resp_error, wt_write_d}),
+      .q_o({state_reg, pready_q, pslverr_q, wt_write_q}),
+      .mismatch_o(unused_mismatch_control)
+  );
+
   always @(posedge clk) begin
-    if (transfer_reset) begin
-      state_reg <= ST_IDLE;
-      s_apb_pready <= 1'b0;
-      s_apb_pslverr <= 1'b0;
-      s_apb_prdata <= 32'd0;
-      rate_rd_req_o <= 1'b0;
-      wt_req_o <= 1'b0;
-      wt_write_o <= 1'b0;
-    end else begin
-      state_reg <= state_next;
-      s_apb_pready <= respond;
-      s_apb_pslverr <= respond & resp_error;
-      s_apb_prdata <= (respond && !resp_error) ? resp_data : 32'd0;
-      rate_rd_req_o <= (state_next == ST_RATE);
-      wt_req_o <= (state_next == ST_WEIGHT);
-      if (command_start) wt_write_o <= command[`TK_WCMD_WRITE];
-    end
+    if (!rst_n || local_rst_i) s_apb_prdata <= 32'd0;
+    else s_apb_prdata <= (respond && !resp_error) ? resp_data : 32'd0;
   end
 
-  // Capture the request from its first selected cycle
-  always @(posedge clk) begin
-    if (state_reg == ST_IDLE) begin
-      addr_reg  <= s_apb_paddr;
-      write_reg <= s_apb_pwrite;
-      wdata_reg <= s_apb_pwdata;
-      strb_reg  <= s_apb_pstrb;
-    end
-  end
+  assign s_apb_pready = pready_q;
+  assign s_apb_pslverr = pslverr_q;
+  assign rate_rd_req_o = (state_reg == ST_RATE);
+  assign wt_req_o = (state_reg == ST_WEIGHT);
+  assign wt_write_o = wt_write_q;
+
+  // Capture the request from its first selected cycle, triplicated, because a
+  // shadow write can be held for a whole commit
+  localparam REQUEST_W = AW + 1 + 32 + 4;
+
+  tk_tmr_reg #(
+      .WIDTH(REQUEST_W)
+  ) u_request (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (state_reg == ST_IDLE),
+      .d_i       ({s_apb_paddr, s_apb_pwrite, s_apb_pwdata, s_apb_pstrb}),
+      .q_o       ({addr_reg, write_reg, wdata_reg, strb_reg}),
+      .mismatch_o(unused_mismatch_request)
+  );
 
   assign addr_o = addr_reg;
 

@@ -15,8 +15,8 @@ module tk_cfg_shadow #(
     input                       code_we_i,
     input [         CODE_W-1:0] code_i,
 
-    output reg              rd_valid_o,
-    output reg [      31:0] rd_data_o,
+    output                  rd_valid_o,
+    output     [      31:0] rd_data_o,
     output reg              rd_single_o,
     output                  rd_double_o,
     output reg [CODE_W-1:0] rd_code_o,
@@ -65,23 +65,30 @@ module tk_cfg_shadow #(
       .rdata_o(ram_rdata)
   );
 
+  // Follow each read with a triplicated valid flag, because a lost flag holds a
+  // host read with PREADY low and a false one loads a word during a commit
+  wire read_d1;
+  wire read_d2;
+  wire read_valid;
+  wire unused_mismatch_valid;
+  wire unused_mismatch_data;
+
+  tk_tmr_reg #(
+      .WIDTH(3)
+  ) u_read_valid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({en_i & ~we_i, read_d1, read_d2}),
+      .q_o       ({read_d1, read_d2, read_valid}),
+      .mismatch_o(unused_mismatch_valid)
+  );
+
   // Register the macro output before decoding
-  reg              read_d1_reg;
-  reg              read_d2_reg;
   reg [CODE_W-1:0] code_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      read_d1_reg <= 1'b0;
-      read_d2_reg <= 1'b0;
-    end else begin
-      read_d1_reg <= en_i & ~we_i;
-      read_d2_reg <= read_d1_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_d1_reg) code_reg <= ram_rdata;
+    if (read_d1) code_reg <= ram_rdata;
   end
 
   // Decode and register the word
@@ -116,25 +123,33 @@ module tk_cfg_shadow #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_valid_o <= 1'b0;
       rd_single_o <= 1'b0;
       double_reg <= 1'b0;
       double_copy_reg <= 1'b0;
     end else begin
-      rd_valid_o <= read_d2_reg;
-      rd_single_o <= read_d2_reg & dec_single & ~dec_double;
-      double_reg <= read_d2_reg & dec_double;
-      double_copy_reg <= read_d2_reg & dec_double;
+      rd_single_o <= read_d2 & dec_single & ~dec_double;
+      double_reg <= read_d2 & dec_double;
+      double_copy_reg <= read_d2 & dec_double;
     end
   end
 
+  assign rd_valid_o  = read_valid;
   assign rd_double_o = double_reg & double_copy_reg;
 
+  // Triplicate the read word, because a commit copies it into the active set
+  tk_tmr_reg #(
+      .WIDTH(DATA_W)
+  ) u_read_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (read_d2),
+      .d_i       (dec_data),
+      .q_o       (rd_data_o),
+      .mismatch_o(unused_mismatch_data)
+  );
+
   always @(posedge clk) begin
-    if (read_d2_reg) begin
-      rd_data_o <= dec_data;
-      rd_code_o <= dec_code;
-    end
+    if (read_d2) rd_code_o <= dec_code;
   end
 
   // Scrub reads count in their own register

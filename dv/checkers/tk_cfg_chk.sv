@@ -148,6 +148,15 @@ module tk_cfg_chk (
   ))
   else $error("%m: weight request dropped before its acknowledge");
 
+  // Health and weight requests start only in the access phase of a transfer
+  a_request_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || local_rst_i) $rose(
+      rate_rd_req_o
+  ) || $rose(
+      wt_req_o
+  ) |-> s_apb_psel && s_apb_penable)
+  else $error("%m: health or weight request outside an APB access");
+
   // Heartbeat, missing only while a stuck scrubber waits for its local reset
   integer since_beat;
 

@@ -438,6 +438,10 @@ module tb_cfg;
   int wt_delay = 3;
   bit wt_force_err = 0;
   int wt_requests = 0;
+
+  // Rows kept by the layers when the upset tests ask for them
+  bit wt_store = 0;
+  bit [55:0] wt_rows[bit [10:0]];
   always @(posedge clk) begin
     l1_ack <= 0;
     l2_ack <= 0;
@@ -449,12 +453,14 @@ module tb_cfg;
         if (wt_addr[10]) begin
           l2_ack <= 1;
           l2_err <= wt_force_err | (wt_write & !nn_hold);
-          l2_rdata <= {wt_addr, 45'h1_2345_6789};
+          l2_rdata <= wt_store ? (wt_rows.exists(wt_addr) ? wt_rows[wt_addr] : 56'd0) :
+              {wt_addr, 45'h1_2345_6789};
           l2_status <= 2'b01;
         end else begin
           l1_ack <= 1;
           l1_err <= wt_force_err | (wt_write & !nn_hold);
-          l1_rdata <= {45'h0_ABCD_EF01, wt_addr};
+          l1_rdata <= wt_store ? (wt_rows.exists(wt_addr) ? wt_rows[wt_addr] : 56'd0) :
+              {45'h0_ABCD_EF01, wt_addr};
           l1_status <= 2'b10;
         end
         wt_delay = 3 + below(8);
@@ -696,6 +702,7 @@ module tb_cfg;
     int seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "cfg_regs";
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("upset_copies=%d", upset_copies));
     rng = 32'h9E37_79B9 ^ seed;
     for (int i = 0; i < WORDS; i++) default_img[i] = model_default(i) & model_mask(i);
     if (crc32_string("123456789") != 32'hCBF4_3926) fail("testbench CRC-32 is not zlib's");
@@ -716,6 +723,7 @@ module tb_cfg;
       "cfg_stuck": test_stuck();
       "cfg_flop_upset": test_flop_upset();
       "cfg_refuse_timing": test_refuse_timing();
+      "cfg_apb_upset": test_apb_upset();
       default: fail({"unknown test ", test_name});
     endcase
     if (heartbeat_gap_max > 64 && !stuck_expected) fail($sformatf("heartbeat gap of %0d cycles", heartbeat_gap_max));

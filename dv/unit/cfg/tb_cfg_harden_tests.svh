@@ -1,4 +1,4 @@
-// Refused commit timing
+// Refused commit timing and APB slave upsets
 
 // Per-cycle record of the port and status signals, indexed like the monitor's cycle
 bit rec_on = 0;
@@ -133,4 +133,180 @@ task automatic test_refuse_timing();
     check_outputs("after the second commit");
     check_crc("after the second commit");
   end
+endtask
+
+// Keep written weight rows, and catch requests outside their access
+int spurious_requests = 0;
+bit rate_req_prev = 0, wt_req_prev2 = 0;
+
+always @(posedge clk) begin
+  if (wt_store && wt_req && wt_write && (l1_ack || l2_ack) && !l1_err && !l2_err)
+    wt_rows[wt_addr] = wt_wdata;
+
+  // A request starts only in the access phase of its own register
+  if (rst_n && !local_rst) begin
+    if (rate_req && !rate_req_prev && !(psel && penable && paddr >= 16'h0800 && paddr < 16'h0B00))
+    begin
+      spurious_requests++;
+      fail("health request without a health status access");
+    end
+    if (wt_req && !wt_req_prev2 && !(psel && penable && paddr == `TK_REG_NN_WCMD)) begin
+      spurious_requests++;
+      fail("weight request without a weight command");
+    end
+  end
+  rate_req_prev <= rate_req;
+  wt_req_prev2  <= wt_req;
+end
+
+// Copies hit by one upset. More than one is a double upset, which the tests
+// must catch as a failure, so +upset_copies=2 shows that they can fail.
+int upset_copies = 1;
+
+`define TB_FLIP(path, b, c) \
+  case (c) \
+    0: path.copy0_reg[b] ^= 1'b1; \
+    1: path.copy1_reg[b] ^= 1'b1; \
+    default: path.copy2_reg[b] ^= 1'b1; \
+  endcase
+
+// Flip one bit of an APB slave triplet or of the shadow read flags and data
+task automatic upset_apb(int which);
+  int first = below(3);
+  int b;
+  case (which)
+    0: b = below(6);
+    1: b = below(53);
+    2: b = below(3);
+    3: b = below(32);
+    default: b = (first == 0) ? below(11) : (first == 1) ? below(32) : below(24);
+  endcase
+  for (int n = 0; n < upset_copies; n++) begin
+    int copy = (first + n) % 3;
+    case (which)
+      0: `TB_FLIP(dut.u_apb.u_control, b, copy)
+      1: `TB_FLIP(dut.u_apb.u_request, b, copy)
+      2: `TB_FLIP(dut.u_shadow.u_read_valid, b, copy)
+      3: `TB_FLIP(dut.u_shadow.u_read_data, b, copy)
+      default: begin
+        case (first)
+          0: `TB_FLIP(dut.u_apb.u_waddr, b, copy)
+          1: `TB_FLIP(dut.u_apb.u_wdata_lo, b, copy)
+          default: `TB_FLIP(dut.u_apb.u_wdata_hi, b, copy)
+        endcase
+      end
+    endcase
+  end
+endtask
+
+// Bound on the wait states of an access that no commit holds
+function automatic int wait_bound(bit [15:0] a);
+  if (a >= 16'h1000 && a < 16'h1700) return 4;
+  if (a >= 16'h0800 && a < 16'h0B00) return 8;
+  if (a == `TK_REG_NN_WCMD) return 16;
+  return 1;
+endfunction
+
+// One access with upsets in its own cycles, checked against its bound
+task automatic access_with_upsets(input bit write, input [15:0] a, input [31:0] d);
+  bit done = 0;
+  fork
+    begin
+      if (write) wr(a, d);
+      else if (a >= 16'h1000) rd_check(a, shadow_img[(a-16'h1000)/4]);
+      else begin
+        bit [31:0] v;
+        rd_value(a, v);
+      end
+      done = 1;
+    end
+    begin
+      repeat (below(6)) begin
+        @(negedge clk);
+        if (!done) upset_apb(below(5));
+      end
+    end
+  join
+  if (last_waits > wait_bound(a))
+    fail($sformatf("access to %h waited %0d cycles, bound %0d", a, last_waits, wait_bound(a)));
+endtask
+
+// Upsets in the slave's transfer state, request capture, weight registers and
+// the shadow read flags, while idle and in mid-access
+task automatic test_apb_upset();
+  int upsets = 0;
+  bit [55:0] row;
+  bit [10:0] rows[$];
+  do_reset();
+  rd_check(`TK_REG_ID, `TK_ID_VALUE);
+  wt_store = 1;
+  wr(`TK_REG_CTRL, 32'h2);
+  nn_hold_written = 1;
+  write_random_config(60);
+
+  $display("[%0d] weight rows written with upsets in mid-access", cycle);
+  for (int k = 0; k < 24; k++) begin
+    bit [10:0] a = (k % 2) ? {1'b1, 4'(below(16)), 6'(below(16))} : {1'b0, 4'(below(16)), 6'(below(64))};
+    row = {rand32(), rand32()};
+    access_with_upsets(1, `TK_REG_NN_WADDR, {21'd0, a});
+    access_with_upsets(1, `TK_REG_NN_WDATA_LO, row[31:0]);
+    access_with_upsets(1, `TK_REG_NN_WDATA_HI, {8'd0, row[55:32]});
+    access_with_upsets(1, `TK_REG_NN_WCMD, 32'h1);
+    if (!wt_rows.exists(a) || wt_rows[a] != row) fail($sformatf("weight row %h not written", a));
+    rows.push_back(a);
+  end
+
+  $display("[%0d] idle upsets and mixed accesses", cycle);
+  for (int k = 0; k < 400; k++) begin
+    int op = below(6);
+    int i;
+    do i = below(WORDS); while (model_mask(i) == 0);
+    repeat (below(8)) @(posedge clk);
+    @(negedge clk);
+    upset_apb(below(5));
+    upsets++;
+    case (op)
+      0: access_with_upsets(1, 16'(word_addr(i)), legalize(i, rand32()));
+      1, 2: access_with_upsets(0, 16'(word_addr(i)), 0);
+      3: access_with_upsets(0, 16'(`TK_REG_HM_STATUS_BASE + 4 * below(N_RO)), 0);
+      4: access_with_upsets(0, `TK_REG_STATUS, 0);
+      default: begin
+        repeat (20) begin
+          @(negedge clk);
+          upset_apb(below(5));
+          upsets++;
+        end
+      end
+    endcase
+    if (k % 100 == 0) $display("[%0d] upset step %0d", cycle, k);
+  end
+
+  $display("[%0d] commit with upsets, then every shadow word and weight row read back", cycle);
+  fork
+    host_commit(0);
+    begin
+      wait (commit_inhibit);
+      repeat (200) begin
+        @(negedge clk);
+        upset_apb(below(5));
+        upsets++;
+      end
+    end
+  join
+  for (int k = 0; k < WORDS; k++)
+    rd_check(16'(word_addr(k)), shadow_img[k], model_mask(k) == 0);
+  foreach (rows[k]) begin
+    wr(`TK_REG_NN_WADDR, {21'd0, rows[k]});
+    wr(`TK_REG_NN_WCMD, 32'h2);
+    rd_check(`TK_REG_NN_RDATA_LO, wt_rows[rows[k]][31:0]);
+    rd_check(`TK_REG_NN_RDATA_HI, {8'd0, wt_rows[rows[k]][55:32]});
+  end
+  check_outputs("after APB upsets");
+  check_crc("after APB upsets");
+  wr(`TK_REG_CTRL, 32'h0);
+  nn_hold_written = 0;
+  wt_store = 0;
+  if (spurious_requests != 0) fail("upsets started health or weight requests");
+  if (crc_faults != 0 || ecc_faults != 0) fail("APB upsets raised a fault");
+  $display("[%0d] %0d upsets in the APB slave and shadow read flags", cycle, upsets);
 endtask
