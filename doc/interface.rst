@@ -679,6 +679,15 @@ cycle n at or after d + 455 with (n - n0) mod 448 = 0.
 The copy CRC, the read-back word and the sweep's position are triplicated, so
 a single upset in them never raises CFG_CRC.
 
+The copy pipeline is triplicated as well: the shadow read word and its valid
+flag, the index of the word being decoded, and the loaded word with its index
+and load strobe. A single upset in any of them during a copy is voted out in
+the cycle it happens and corrected in the next, so the active set is exact, the
+sequence keeps its timing and no fault is raised. Because CFG_CRC is taken from
+the read-back of the loaded words, a wrong word loaded by upsets in two copies
+of one of these triplets in the same cycle is not seen by the sweep. This is
+the residual limit of the copy.
+
 The APB slave keeps its transfer state, its response flags, the captured
 address, data and strobes of the access, and the row address and data of a
 weight command in triplets. A single upset in them never starts a health or

@@ -27,10 +27,10 @@ module tk_cfg_commit #(
     input  [               31:0] sh_rd_data_i,
     input                        sh_rd_double_i,
 
-    output reg                       load_o,
-    output reg [`TK_CFG_INDEX_W-1:0] load_index_o,
-    output reg [               31:0] load_data_o,
-    output reg                       load_keep_o,
+    output                       load_o,
+    output [`TK_CFG_INDEX_W-1:0] load_index_o,
+    output [               31:0] load_data_o,
+    output                       load_keep_o,
 
     output                       rb_own_o,
     output [`TK_CFG_INDEX_W-1:0] rb_index_o,
@@ -119,6 +119,8 @@ module tk_cfg_commit #(
   wire unused_mismatch_result;
   wire unused_mismatch_status;
   wire unused_mismatch_elapsed_high;
+  wire unused_mismatch_decode_index;
+  wire unused_mismatch_load;
 
   tk_tmr_reg #(
       .WIDTH      (CTRL_W),
@@ -209,12 +211,21 @@ module tk_cfg_commit #(
   wire [  31:0] decode_mask;
   wire          decode_mapped;
 
-  // Register the decoded word's index one step ahead, so the tables start from a flop
-  reg  [IW-1:0] decode_index;
+  // Register the decoded word's index one step ahead, so the tables start from a
+  // voter. It is triplicated with the load below, because an upset in either
+  // would load a wrong word that the read-back CRC then takes as right.
+  wire [IW-1:0] decode_index;
 
-  always @(posedge clk) begin
-    decode_index <= step_q - (DECODE_DELAY - 1'b1);
-  end
+  tk_tmr_reg #(
+      .WIDTH(IW)
+  ) u_decode_index (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (step_q - (DECODE_DELAY - 1'b1)),
+      .q_o       (decode_index),
+      .mismatch_o(unused_mismatch_decode_index)
+  );
 
   tk_cfg_defaults #(
       .N_TILES (N_TILES),
@@ -324,21 +335,22 @@ module tk_cfg_commit #(
   );
 
   // Load the active set one word a cycle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      load_o <= 1'b0;
-      load_keep_o <= 1'b0;
-    end else begin
-      load_o <= word_copy & decode_step & (seq_safe_q ? decode_mapped :
-                                           (sh_rd_valid_i & ~sh_rd_double_i));
-      load_keep_o <= seq_safe_q;
-    end
-  end
+  localparam LOAD_W = 2 + IW + 32;
 
-  always @(posedge clk) begin
-    load_index_o <= decode_index;
-    load_data_o  <= seq_safe_q ? decode_default : (sh_rd_data_i & decode_mask);
-  end
+  wire load_d = word_copy & decode_step & (seq_safe_q ? decode_mapped :
+                                           (sh_rd_valid_i & ~sh_rd_double_i));
+  wire [31:0] load_data_d = seq_safe_q ? decode_default : (sh_rd_data_i & decode_mask);
+
+  tk_tmr_reg #(
+      .WIDTH(LOAD_W)
+  ) u_load (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({load_d, seq_safe_q, decode_index, load_data_d}),
+      .q_o       ({load_o, load_keep_o, load_index_o, load_data_o}),
+      .mismatch_o(unused_mismatch_load)
+  );
 
   // Sequence control
   wire drained = ~window_busy_i & ~events_in_flight_i;

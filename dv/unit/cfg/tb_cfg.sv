@@ -724,6 +724,7 @@ module tb_cfg;
       "cfg_flop_upset": test_flop_upset();
       "cfg_refuse_timing": test_refuse_timing();
       "cfg_apb_upset": test_apb_upset();
+      "cfg_copy_upset": test_copy_upset();
       default: fail({"unknown test ", test_name});
     endcase
     if (heartbeat_gap_max > 64 && !stuck_expected) fail($sformatf("heartbeat gap of %0d cycles", heartbeat_gap_max));

@@ -1,4 +1,4 @@
-// Refused commit timing and APB slave upsets
+// Refused commit timing, APB slave upsets and copy pipeline upsets
 
 // Per-cycle record of the port and status signals, indexed like the monitor's cycle
 bit rec_on = 0;
@@ -309,4 +309,83 @@ task automatic test_apb_upset();
   if (spurious_requests != 0) fail("upsets started health or weight requests");
   if (crc_faults != 0 || ecc_faults != 0) fail("APB upsets raised a fault");
   $display("[%0d] %0d upsets in the APB slave and shadow read flags", cycle, upsets);
+endtask
+
+// Flip one bit of a copy pipeline triplet
+task automatic upset_copy(int which);
+  int first = below(3);
+  int b = (which == 0) ? below(9) : below(43);
+  if (which > 1) begin
+    upset_apb(2 + below(2));
+    return;
+  end
+  for (int n = 0; n < upset_copies; n++) begin
+    int copy = (first + n) % 3;
+    if (which == 0) `TB_FLIP(dut.u_commit.u_decode_index, b, copy)
+    else `TB_FLIP(dut.u_commit.u_load, b, copy)
+  end
+endtask
+
+// One upset in every copy step of host and safe commits: the active set stays exact
+task automatic test_copy_upset();
+  int upsets = 0;
+  bit [31:0] safe_img[WORDS];
+  do_reset();
+  rd_check(`TK_REG_ID, `TK_ID_VALUE);
+  for (int n = 0; n < 4; n++) begin
+    int steps = 0;
+    $display("[%0d] host commit %0d with an upset in every copy step", cycle, n);
+    write_random_config(120);
+    fork
+      host_commit(0);
+      begin
+        wait (dut.u_commit.state_q == 3'd5);
+        while (dut.u_commit.state_q == 3'd5 || dut.load) begin
+          @(negedge clk);
+          upset_copy(steps % 3);
+          steps++;
+        end
+      end
+    join
+    upsets += steps;
+    if (steps < WORDS) fail($sformatf("only %0d copy steps upset", steps));
+  end
+
+  $display("[%0d] safe load with an upset in every copy step", cycle);
+  fork
+    begin
+      @(posedge clk);
+      #1;
+      safe_request = 1;
+      @(posedge clk);
+      #1;
+      safe_request = 0;
+    end
+    begin
+      wait (dut.u_commit.state_q == 3'd5);
+      while (dut.u_commit.state_q == 3'd5 || dut.load) begin
+        @(negedge clk);
+        upset_copy(upsets % 3);
+        upsets++;
+      end
+    end
+  join
+  wait_commit_idle();
+  for (int i = 0; i < WORDS; i++) begin
+    safe_img[i] = default_img[i];
+    if (i >= 'h100 && i < 'h1C0 && i % 2 == 0)
+      safe_img[i] = (default_img[i] & ~32'h3000_3000) | (active_img[i] & 32'h3000_3000);
+  end
+  active_img = safe_img;
+  model_safe = 1;
+  check_outputs("after the safe load");
+  check_crc("after the safe load");
+  host_commit(0);
+
+  repeat (3 * WORDS) @(posedge clk);
+  #1;
+  check_outputs("after the upset commits");
+  check_crc("after the upset commits");
+  if (crc_faults != 0 || ecc_faults != 0) fail("copy upsets raised a fault");
+  $display("[%0d] %0d upsets in the copy pipeline, active set exact", cycle, upsets);
 endtask

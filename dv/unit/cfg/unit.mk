@@ -4,7 +4,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 
 CFG_TESTS := cfg_regs cfg_errors cfg_commit cfg_refuse cfg_safe cfg_reset cfg_upset cfg_random \
-	cfg_scrub cfg_scrub_meet cfg_flop_upset cfg_refuse_timing cfg_apb_upset
+	cfg_scrub cfg_scrub_meet cfg_flop_upset cfg_refuse_timing cfg_apb_upset cfg_copy_upset
 CFG_FAULT_TESTS := cfg_crc_fault cfg_stuck
 TESTS += $(CFG_TESTS) $(CFG_FAULT_TESTS)
 
