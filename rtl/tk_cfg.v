@@ -160,7 +160,8 @@ module tk_cfg #(
     input [        N_CORES-1:0] l1_invalid_i,
     input [          N_OUT-1:0] l2_invalid_i,
 
-    output heartbeat_o
+    output heartbeat_o,
+    output tmr_mismatch_o
 );
 
   `include "tk_cfg_map.vh"
@@ -247,6 +248,14 @@ module tk_cfg #(
   wire                      apb_state_ok;
   wire                      commit_step_ok;
 
+  // Triplet mismatch flags of the parts
+  wire                      apb_mismatch;
+  wire                      shadow_mismatch;
+  wire                      scrub_mismatch;
+  wire                      commit_mismatch;
+  wire                      active_mismatch;
+  wire                      sweep_mismatch;
+
   // APB slave
   tk_cfg_apb #(
       .N_CORES(N_CORES),
@@ -311,7 +320,8 @@ module tk_cfg #(
       .nn_rdata_lo_o     (nn_rdata_lo),
       .nn_rdata_hi_o     (nn_rdata_hi),
       .nn_wstatus_o      (nn_wstatus),
-      .state_ok_o        (apb_state_ok)
+      .state_ok_o        (apb_state_ok),
+      .mismatch_o        (apb_mismatch)
   );
 
   // Field masks of the addressed shadow word
@@ -454,7 +464,8 @@ module tk_cfg #(
       .scrub_double_i (scrub_double),
       .corrected_o    (sh_corrected),
       .uncorrectable_o(sh_uncorrectable),
-      .error_seen_o   (sh_error_seen)
+      .error_seen_o   (sh_error_seen),
+      .mismatch_o     (shadow_mismatch)
   );
 
   // Hide the scrubber's read results from the host and the engine
@@ -484,7 +495,8 @@ module tk_cfg #(
       .fault_o        (scrub_fault),
       .corrected_o    (scrub_corrected),
       .uncorrectable_o(scrub_uncorrectable),
-      .legal_o        (scrub_legal)
+      .legal_o        (scrub_legal),
+      .mismatch_o     (scrub_mismatch)
   );
 
   assign ecc_fault_o = host_rd_double | scrub_fault;
@@ -533,7 +545,8 @@ module tk_cfg #(
       .cfg_crc_o         (cfg_crc),
       .host_count_o      (host_count),
       .mask_count_o      (mask_count),
-      .step_ok_o         (commit_step_ok)
+      .step_ok_o         (commit_step_ok),
+      .mismatch_o        (commit_mismatch)
   );
 
   // Active set
@@ -552,7 +565,8 @@ module tk_cfg #(
       .load_keep_i (load_keep),
       .rb_index_i  (rb_own ? eng_rb_index : sweep_index),
       .rb_word_o   (rb_word),
-      .words_o     (words)
+      .words_o     (words),
+      .mismatch_o  (active_mismatch)
   );
 
   // Background CRC sweep
@@ -565,7 +579,8 @@ module tk_cfg #(
       .cfg_crc_i  (cfg_crc),
       .rb_word_i  (rb_word),
       .index_o    (sweep_index),
-      .crc_fault_o(crc_fault_o)
+      .crc_fault_o(crc_fault_o),
+      .mismatch_o (sweep_mismatch)
   );
 
   // Beat while every sequencer is legal and moving or in an allowed wait
@@ -577,6 +592,18 @@ module tk_cfg #(
   end
 
   assign heartbeat_o = heartbeat_reg;
+
+  // Report any triplet that disagreed, one cycle later, so the wide OR ends in a flop
+  reg tmr_mismatch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) tmr_mismatch_reg <= 1'b0;
+    else
+      tmr_mismatch_reg <= apb_mismatch | shadow_mismatch | scrub_mismatch | commit_mismatch |
+          active_mismatch | sweep_mismatch;
+  end
+
+  assign tmr_mismatch_o = tmr_mismatch_reg;
 
   // Global fields
   localparam integer IDX_MODE = `TK_CFG_IDX(`TK_REG_MODE);

@@ -20,17 +20,16 @@ module tk_cfg_active #(
     input  [`TK_CFG_INDEX_W-1:0] rb_index_i,
     output [               31:0] rb_word_o,
 
-    output [`TK_CFG_WORDS*32-1:0] words_o
+    output [`TK_CFG_WORDS*32-1:0] words_o,
+    output                        mismatch_o
 );
 
   `include "tk_cfg_map.vh"
 
   localparam WORDS = `TK_CFG_WORDS;
 
-  // Observed by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Triplet mismatch flags
   wire [WORDS-1:0] word_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar word;
   genvar position;
@@ -88,8 +87,7 @@ module tk_cfg_active #(
 
   wire [TABLE_WORDS*32-1:0] rb_table = {{((TABLE_WORDS - WORDS) * 32) {1'b0}}, words_o};
 
-  // Triplet mismatch flag, watched by the bound checker
-  wire unused_mismatch_rb_word;
+  wire rb_word_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(32)
@@ -99,8 +97,10 @@ module tk_cfg_active #(
       .load_i    (1'b1),
       .d_i       (rb_table[32*rb_index_i+:32]),
       .q_o       (rb_word_o),
-      .mismatch_o(unused_mismatch_rb_word)
+      .mismatch_o(rb_word_mismatch)
   );
+
+  assign mismatch_o = (|word_mismatch) | rb_word_mismatch;
 
   // N_OUT sizes no field of the set
   wire unused_ok = &{1'b0, N_OUT[0]};

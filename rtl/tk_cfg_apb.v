@@ -78,7 +78,8 @@ module tk_cfg_apb #(
     output [31:0] nn_rdata_lo_o,
     output [31:0] nn_rdata_hi_o,
     output [31:0] nn_wstatus_o,
-    output        state_ok_o
+    output        state_ok_o,
+    output        mismatch_o
 );
 
   localparam AW = `TK_APB_ADDR_W;
@@ -113,11 +114,11 @@ module tk_cfg_apb #(
   reg [1:0] nn_wstatus_reg;
 
   // Triplet mismatch flags
-  wire unused_mismatch_control;
-  wire unused_mismatch_request;
-  wire unused_mismatch_waddr;
-  wire unused_mismatch_wdata_lo;
-  wire unused_mismatch_wdata_hi;
+  wire mismatch_control;
+  wire mismatch_request;
+  wire mismatch_waddr;
+  wire mismatch_wdata_lo;
+  wire mismatch_wdata_hi;
 
   // Held access
   wire st_eval = (state_reg == ST_EVAL);
@@ -167,8 +168,7 @@ module tk_cfg_apb #(
   wire nn_hold_q;
   wire irq_en_q;
 
-  // Triplet mismatch flags, watched by the bound checker
-  wire unused_mismatch_ctrl;
+  wire mismatch_ctrl;
 
   tk_tmr_reg #(
       .WIDTH(2)
@@ -178,7 +178,7 @@ module tk_cfg_apb #(
       .load_i    (reg_write & addr_ctrl),
       .d_i       ({wdata_reg[`TK_CTRL_IRQ_EN], wdata_reg[`TK_CTRL_NN_HOLD]}),
       .q_o       ({irq_en_q, nn_hold_q}),
-      .mismatch_o(unused_mismatch_ctrl)
+      .mismatch_o(mismatch_ctrl)
   );
 
   assign nn_hold_o = nn_hold_q;
@@ -203,7 +203,7 @@ module tk_cfg_apb #(
       .load_i    (reg_write & addr_waddr),
       .d_i       (wdata_reg[WA_W-1:0]),
       .q_o       (nn_waddr_reg),
-      .mismatch_o(unused_mismatch_waddr)
+      .mismatch_o(mismatch_waddr)
   );
 
   tk_tmr_reg #(
@@ -214,7 +214,7 @@ module tk_cfg_apb #(
       .load_i    (reg_write & addr_wdata_lo),
       .d_i       (wdata_reg),
       .q_o       (nn_wdata_lo_reg),
-      .mismatch_o(unused_mismatch_wdata_lo)
+      .mismatch_o(mismatch_wdata_lo)
   );
 
   tk_tmr_reg #(
@@ -225,7 +225,7 @@ module tk_cfg_apb #(
       .load_i    (reg_write & addr_wdata_hi),
       .d_i       (wdata_reg[HI_W-1:0]),
       .q_o       (nn_wdata_hi_reg),
-      .mismatch_o(unused_mismatch_wdata_hi)
+      .mismatch_o(mismatch_wdata_hi)
   );
 
   always @(posedge clk) begin
@@ -343,7 +343,7 @@ module tk_cfg_apb #(
       .d_i       (local_rst_i ? {ST_IDLE, 3'b000} :
                                 {state_next, respond, respond & resp_error, wt_write_d}),
       .q_o({state_reg, pready_q, pslverr_q, wt_write_q}),
-      .mismatch_o(unused_mismatch_control)
+      .mismatch_o(mismatch_control)
   );
 
   always @(posedge clk) begin
@@ -369,7 +369,7 @@ module tk_cfg_apb #(
       .load_i    (state_reg == ST_IDLE),
       .d_i       ({s_apb_paddr, s_apb_pwrite, s_apb_pwdata, s_apb_pstrb}),
       .q_o       ({addr_reg, write_reg, wdata_reg, strb_reg}),
-      .mismatch_o(unused_mismatch_request)
+      .mismatch_o(mismatch_request)
   );
 
   assign addr_o = addr_reg;
@@ -384,6 +384,8 @@ module tk_cfg_apb #(
   assign nn_wstatus_o = {30'd0, nn_wstatus_reg};
 
   assign state_ok_o = (state_reg <= ST_RESP);
+  assign mismatch_o = mismatch_control | mismatch_request | mismatch_ctrl | mismatch_waddr |
+      mismatch_wdata_lo | mismatch_wdata_hi;
 
   wire unused_ok = &{1'b0, s_apb_penable, unit_rst_i};
 

@@ -50,7 +50,8 @@ module tk_cfg_commit #(
     output [31:0] cfg_crc_o,
     output [`TK_SMALL_CNT_W-1:0] host_count_o,
     output [`TK_SMALL_CNT_W-1:0] mask_count_o,
-    output step_ok_o
+    output step_ok_o,
+    output mismatch_o
 );
 
   localparam IW = `TK_CFG_INDEX_W;
@@ -113,14 +114,14 @@ module tk_cfg_commit #(
   localparam RESULT_W = 2 + IW;
   localparam STAT_W = 64 + 2 * CW;
 
-  // Triplet mismatch flags, watched by the bound checker
+  // Triplet mismatch flags, also watched by the bound checker
   wire unused_mismatch_control;
   wire unused_mismatch_check_state;
   wire unused_mismatch_result;
   wire unused_mismatch_status;
   wire unused_mismatch_elapsed_high;
-  wire unused_mismatch_decode_index;
-  wire unused_mismatch_load;
+  wire mismatch_decode_index;
+  wire mismatch_load;
 
   tk_tmr_reg #(
       .WIDTH      (CTRL_W),
@@ -224,7 +225,7 @@ module tk_cfg_commit #(
       .load_i    (1'b1),
       .d_i       (step_q - (DECODE_DELAY - 1'b1)),
       .q_o       (decode_index),
-      .mismatch_o(unused_mismatch_decode_index)
+      .mismatch_o(mismatch_decode_index)
   );
 
   tk_cfg_defaults #(
@@ -349,7 +350,7 @@ module tk_cfg_commit #(
       .load_i    (1'b1),
       .d_i       ({load_d, seq_safe_q, decode_index, load_data_d}),
       .q_o       ({load_o, load_keep_o, load_index_o, load_data_o}),
-      .mismatch_o(unused_mismatch_load)
+      .mismatch_o(mismatch_load)
   );
 
   // Sequence control
@@ -521,6 +522,10 @@ module tk_cfg_commit #(
   end
 
   assign step_ok_o = step_ok;
+
+  assign mismatch_o = unused_mismatch_control | unused_mismatch_check_state |
+      unused_mismatch_result | unused_mismatch_status | unused_mismatch_elapsed_high |
+      unused_mismatch_crc | unused_mismatch_rb_index | mismatch_decode_index | mismatch_load;
 
   wire unused_ok = &{1'b0, issue_mask};
 

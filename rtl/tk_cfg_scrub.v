@@ -28,7 +28,8 @@ module tk_cfg_scrub #(
     output fault_o,
     output [`TK_SMALL_CNT_W-1:0] corrected_o,
     output [`TK_SMALL_CNT_W-1:0] uncorrectable_o,
-    output legal_o
+    output legal_o,
+    output mismatch_o
 );
 
   localparam IW = `TK_CFG_INDEX_W;
@@ -63,11 +64,11 @@ module tk_cfg_scrub #(
   wire [     CW-1:0] uncorrectable_q;
   reg  [     CW-1:0] uncorrectable_d;
 
-  // Triplet mismatch flags, watched by the bound checker
-  wire               unused_mismatch_control;
-  wire               unused_mismatch_report;
-  wire               unused_mismatch_counts;
-  wire               unused_mismatch_issued;
+  // Triplet mismatch flags
+  wire               mismatch_control;
+  wire               mismatch_report;
+  wire               mismatch_counts;
+  wire               mismatch_issued;
 
   tk_tmr_reg #(
       .WIDTH      (CTRL_W),
@@ -78,7 +79,7 @@ module tk_cfg_scrub #(
       .load_i    (1'b1),
       .d_i       (local_rst_i ? CTRL_RESET : {state_d, index_d, stale_d}),
       .q_o       ({state_q, index_q, stale_q}),
-      .mismatch_o(unused_mismatch_control)
+      .mismatch_o(mismatch_control)
   );
 
   tk_tmr_reg #(
@@ -89,7 +90,7 @@ module tk_cfg_scrub #(
       .load_i    (1'b1),
       .d_i       ({reported_d, reported_index_d}),
       .q_o       ({reported_q, reported_index_q}),
-      .mismatch_o(unused_mismatch_report)
+      .mismatch_o(mismatch_report)
   );
 
   tk_tmr_reg #(
@@ -100,7 +101,7 @@ module tk_cfg_scrub #(
       .load_i    (1'b1),
       .d_i       ({uncorrectable_d, corrected_d}),
       .q_o       ({uncorrectable_q, corrected_q}),
-      .mismatch_o(unused_mismatch_counts)
+      .mismatch_o(mismatch_counts)
   );
 
   // Track each read to its result. This is kept through a local reset, so a
@@ -117,7 +118,7 @@ module tk_cfg_scrub #(
       .load_i    (1'b1),
       .d_i       ({issued_q[1:0], read_go}),
       .q_o       (issued_q),
-      .mismatch_o(unused_mismatch_issued)
+      .mismatch_o(mismatch_issued)
   );
 
   // Corrected word waiting for its write-back. An upset here only puts a
@@ -207,5 +208,6 @@ module tk_cfg_scrub #(
   assign corrected_o = corrected_q;
   assign uncorrectable_o = uncorrectable_q;
   assign legal_o = (state_q <= ST_WRITE);
+  assign mismatch_o = mismatch_control | mismatch_report | mismatch_counts | mismatch_issued;
 
 endmodule

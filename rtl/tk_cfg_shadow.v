@@ -26,7 +26,8 @@ module tk_cfg_shadow #(
 
     output [`TK_SMALL_CNT_W-1:0] corrected_o,
     output [`TK_SMALL_CNT_W-1:0] uncorrectable_o,
-    output                       error_seen_o
+    output                       error_seen_o,
+    output                       mismatch_o
 );
 
   `include "tk_secded_width.vh"
@@ -70,8 +71,8 @@ module tk_cfg_shadow #(
   wire read_d1;
   wire read_d2;
   wire read_valid;
-  wire unused_mismatch_valid;
-  wire unused_mismatch_data;
+  wire mismatch_valid;
+  wire mismatch_data;
 
   tk_tmr_reg #(
       .WIDTH(3)
@@ -81,7 +82,7 @@ module tk_cfg_shadow #(
       .load_i    (1'b1),
       .d_i       ({en_i & ~we_i, read_d1, read_d2}),
       .q_o       ({read_d1, read_d2, read_valid}),
-      .mismatch_o(unused_mismatch_valid)
+      .mismatch_o(mismatch_valid)
   );
 
   // Register the macro output before decoding
@@ -145,7 +146,7 @@ module tk_cfg_shadow #(
       .load_i    (read_d2),
       .d_i       (dec_data),
       .q_o       (rd_data_o),
-      .mismatch_o(unused_mismatch_data)
+      .mismatch_o(mismatch_data)
   );
 
   always @(posedge clk) begin
@@ -161,10 +162,10 @@ module tk_cfg_shadow #(
   wire [CNT_W-1:0] uncorrectable_q;
   wire             seen_q;
 
-  // Triplet mismatch flags, watched by the bound checker
-  wire             unused_mismatch_corrected;
-  wire             unused_mismatch_uncorrectable;
-  wire             unused_mismatch_seen;
+  // Triplet mismatch flags
+  wire             mismatch_corrected;
+  wire             mismatch_uncorrectable;
+  wire             mismatch_seen;
 
   tk_tmr_reg #(
       .WIDTH(CNT_W)
@@ -174,7 +175,7 @@ module tk_cfg_shadow #(
       .load_i    (1'b1),
       .d_i       (corrected_q + {{(CNT_W - 1) {1'b0}}, host_single}),
       .q_o       (corrected_q),
-      .mismatch_o(unused_mismatch_corrected)
+      .mismatch_o(mismatch_corrected)
   );
 
   tk_tmr_reg #(
@@ -185,7 +186,7 @@ module tk_cfg_shadow #(
       .load_i    (1'b1),
       .d_i       (uncorrectable_q + {{(CNT_W - 1) {1'b0}}, host_double}),
       .q_o       (uncorrectable_q),
-      .mismatch_o(unused_mismatch_uncorrectable)
+      .mismatch_o(mismatch_uncorrectable)
   );
 
   tk_tmr_reg #(
@@ -196,11 +197,13 @@ module tk_cfg_shadow #(
       .load_i    (1'b1),
       .d_i       (seen_q | host_double | scrub_double_i),
       .q_o       (seen_q),
-      .mismatch_o(unused_mismatch_seen)
+      .mismatch_o(mismatch_seen)
   );
 
-  assign corrected_o     = corrected_q;
+  assign corrected_o = corrected_q;
   assign uncorrectable_o = uncorrectable_q;
-  assign error_seen_o    = seen_q;
+  assign error_seen_o = seen_q;
+  assign mismatch_o      = mismatch_valid | mismatch_data | mismatch_corrected |
+      mismatch_uncorrectable | mismatch_seen;
 
 endmodule

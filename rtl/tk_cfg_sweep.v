@@ -13,7 +13,8 @@ module tk_cfg_sweep (
     input [31:0] rb_word_i,
 
     output [`TK_CFG_INDEX_W-1:0] index_o,
-    output                       crc_fault_o
+    output                       crc_fault_o,
+    output                       mismatch_o
 );
 
   localparam IW = `TK_CFG_INDEX_W;
@@ -34,8 +35,8 @@ module tk_cfg_sweep (
   reg           mismatch_d;
   reg           armed_d;
 
-  // Triplet mismatch flag, watched by the bound checker
-  wire          unused_mismatch_control;
+  // Triplet mismatch flag
+  wire          control_mismatch;
 
   // The running CRC spoils at most one pass, which the two-pass rule absorbs
   reg  [  31:0] crc_reg;
@@ -93,7 +94,7 @@ module tk_cfg_sweep (
       .q_o({
         index_q, word_index_q, word_valid_q, word_own_q, clean_q, mismatch_q, armed_q, fault_q
       }),
-      .mismatch_o(unused_mismatch_control)
+      .mismatch_o(control_mismatch)
   );
 
   always @(posedge clk) begin
@@ -103,5 +104,6 @@ module tk_cfg_sweep (
 
   assign index_o = index_q;
   assign crc_fault_o = fault_q;
+  assign mismatch_o = control_mismatch;
 
 endmodule

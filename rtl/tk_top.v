@@ -636,6 +636,8 @@ module tk_top #(
   );
 
   // Configuration and APB slave
+  wire cfg_tmr_mismatch;
+
   tk_cfg #(
       .N_TILES (N_TILES),
       .N_TOWERS(N_TOWERS),
@@ -781,7 +783,8 @@ module tk_top #(
       .l2_uncorrectable_i    (l2_uncorrectable),
       .l1_invalid_i          (l1_invalid),
       .l2_invalid_i          (l2_invalid),
-      .heartbeat_o           (heartbeat[`TK_UNIT_CFG])
+      .heartbeat_o           (heartbeat[`TK_UNIT_CFG]),
+      .tmr_mismatch_o        (cfg_tmr_mismatch)
   );
 
 endmodule

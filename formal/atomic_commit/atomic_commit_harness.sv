@@ -302,7 +302,8 @@ module atomic_commit_harness #(
       .wt_write_o(wt_write_o),
       .wt_addr_o(wt_addr_o),
       .wt_wdata_o(wt_wdata_o),
-      .heartbeat_o(heartbeat_o)
+      .heartbeat_o(heartbeat_o),
+      .tmr_mismatch_o()
   );
 
   // Gather the active set
