@@ -74,6 +74,7 @@ module tb_cfg;
 
   wire commit_inhibit, flush, mask_apply, nn_hold, safe_mode, irq_enable, snapshot;
   wire ecc_fault, crc_fault, fault_pop, masklog_pop, rate_req, wt_req, wt_write, heartbeat;
+  wire tmr_mismatch;
   wire [ 7:0] rate_addr;
   wire [10:0] wt_addr;
   wire [55:0] wt_wdata;
@@ -255,7 +256,8 @@ module tb_cfg;
       .l2_uncorrectable_i    (l2_unc),
       .l1_invalid_i          (l1_invalid),
       .l2_invalid_i          (l2_invalid),
-      .heartbeat_o           (heartbeat)
+      .heartbeat_o           (heartbeat),
+      .tmr_mismatch_o        (tmr_mismatch)
   );
 
   // Results

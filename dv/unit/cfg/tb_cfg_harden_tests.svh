@@ -1,5 +1,11 @@
 // Refused commit timing, APB slave upsets and copy pipeline upsets
 
+// Cycles with an upset, and cycles in which tmr_mismatch_o reported one
+int upset_cycles = 0;
+int mismatch_cycles = 0;
+
+always @(posedge clk) if (rst_n && tmr_mismatch) mismatch_cycles++;
+
 // Per-cycle record of the port and status signals, indexed like the monitor's cycle
 bit rec_on = 0;
 bit rec_pready[longint];
@@ -133,6 +139,7 @@ task automatic test_refuse_timing();
     check_outputs("after the second commit");
     check_crc("after the second commit");
   end
+  if (mismatch_cycles != 0) fail("tmr_mismatch_o raised with no upset");
 endtask
 
 // Keep written weight rows, and catch requests outside their access
@@ -163,6 +170,15 @@ end
 // must catch as a failure, so +upset_copies=2 shows that they can fail.
 int upset_copies = 1;
 
+// Expect one reported cycle per upset cycle, one cycle later
+task automatic check_mismatch_count(string where);
+  repeat (2) @(posedge clk);
+  #1;
+  if (mismatch_cycles != upset_cycles)
+    fail($sformatf("%s: tmr_mismatch_o high in %0d cycles after %0d upset cycles", where,
+                   mismatch_cycles, upset_cycles));
+endtask
+
 `define TB_FLIP(path, b, c) \
   case (c) \
     0: path.copy0_reg[b] ^= 1'b1; \
@@ -174,6 +190,7 @@ int upset_copies = 1;
 task automatic upset_apb(int which);
   int first = below(3);
   int b;
+  upset_cycles++;
   case (which)
     0: b = below(6);
     1: b = below(53);
@@ -306,6 +323,7 @@ task automatic test_apb_upset();
   wr(`TK_REG_CTRL, 32'h0);
   nn_hold_written = 0;
   wt_store = 0;
+  check_mismatch_count("APB upsets");
   if (spurious_requests != 0) fail("upsets started health or weight requests");
   if (crc_faults != 0 || ecc_faults != 0) fail("APB upsets raised a fault");
   $display("[%0d] %0d upsets in the APB slave and shadow read flags", cycle, upsets);
@@ -319,6 +337,7 @@ task automatic upset_copy(int which);
     upset_apb(2 + below(2));
     return;
   end
+  upset_cycles++;
   for (int n = 0; n < upset_copies; n++) begin
     int copy = (first + n) % 3;
     if (which == 0) `TB_FLIP(dut.u_commit.u_decode_index, b, copy)
@@ -386,6 +405,7 @@ task automatic test_copy_upset();
   #1;
   check_outputs("after the upset commits");
   check_crc("after the upset commits");
+  check_mismatch_count("copy upsets");
   if (crc_faults != 0 || ecc_faults != 0) fail("copy upsets raised a fault");
   $display("[%0d] %0d upsets in the copy pipeline, active set exact", cycle, upsets);
 endtask
