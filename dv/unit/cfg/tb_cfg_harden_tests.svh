@@ -6,6 +6,35 @@ int mismatch_cycles = 0;
 
 always @(posedge clk) if (rst_n && tmr_mismatch) mismatch_cycles++;
 
+// First cycle out of the global reset, the sweep's n0
+longint reset_release = -1;
+bit reset_seen_high = 0;
+
+always @(posedge clk) begin
+  if (!rst_n) reset_seen_high = 0;
+  else if (!reset_seen_high) begin
+    reset_seen_high = 1;
+    reset_release   = cycle;
+  end
+end
+
+// Cycles of CFG_CRC and STATUS.SAFE_MODE, kept for the timing checks
+longint crc_fault_cycle = -1;
+longint safe_rise_cycle = -1;
+bit safe_prev = 0;
+
+always @(posedge clk) begin
+  if (crc_fault && crc_fault_cycle < 0) crc_fault_cycle = cycle;
+  if (rst_n && safe_mode && !safe_prev && safe_rise_cycle < 0) safe_rise_cycle = cycle;
+  safe_prev <= safe_mode;
+end
+
+// Cycle of CFG_CRC after active word k changes in cycle c, by the sweep's rule
+function automatic longint predict_crc_fault(int k, longint c);
+  longint p = reset_release + ((c - k - reset_release + WORDS - 1) / WORDS) * WORDS;
+  return p + 2 * WORDS + 1;
+endfunction
+
 // Per-cycle record of the port and status signals, indexed like the monitor's cycle
 bit rec_on = 0;
 bit rec_pready[longint];

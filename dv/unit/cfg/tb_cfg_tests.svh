@@ -695,10 +695,19 @@ task automatic test_safe();
   @(posedge clk);
   #1;
   safe_request = 1;
-  @(posedge clk);
-  #1;
-  safe_request = 0;
-  wait_commit_idle();
+  begin
+    longint request = cycle;
+    safe_rise_cycle = -1;
+    @(posedge clk);
+    #1;
+    safe_request = 0;
+    wait_commit_idle();
+    // Idle engine and nothing in flight: s = r + 1, i = s + 1, d = i + 2
+    if (seq_rise != request + 2) fail($sformatf("safe inhibit at r + %0d", seq_rise - request));
+    if (seq_flush != request + 4 + 455) fail($sformatf("safe flush at r + %0d", seq_flush - request));
+    if (safe_rise_cycle != request + 6)
+      fail($sformatf("SAFE_MODE rose at r + %0d, expected d + 2 = r + 6", safe_rise_cycle - request));
+  end
   for (int i = 0; i < WORDS; i++) begin
     safe_img[i] = default_img[i];
     if (i >= 'h100 && i < 'h1C0 && i % 2 == 0)
@@ -900,12 +909,19 @@ task automatic test_crc_fault();
   $display("[%0d] double upset in the LATENCY triplet", cycle);
   allow_view_change = 1;
   expect_crc_fault  = 1;
+  crc_fault_cycle = -1;
   dut.u_active.g_word[1].g_mapped.u_word.copy0_reg[0] ^= 1'b1;
   dut.u_active.g_word[1].g_mapped.u_word.copy1_reg[0] ^= 1'b1;
-  repeat (3 * 448 + 20) @(posedge clk);
-  #1;
-  if (crc_faults != 1)
-    fail($sformatf("%0d CRC faults after a double upset, expected 1", crc_faults));
+  begin
+    longint expected = predict_crc_fault(1, cycle);
+    repeat (3 * 448 + 20) @(posedge clk);
+    #1;
+    if (crc_faults != 1)
+      fail($sformatf("%0d CRC faults after a double upset, expected 1", crc_faults));
+    else if (crc_fault_cycle != expected)
+      fail($sformatf("CFG_CRC raised in cycle %0d, predicted %0d", crc_fault_cycle, expected));
+    else $display("[%0d] CFG_CRC raised in the predicted cycle %0d", cycle, expected);
+  end
   repeat (2000) @(posedge clk);
   #1;
   if (crc_faults != 1) fail("CRC fault repeated");
