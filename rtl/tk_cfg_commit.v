@@ -27,10 +27,10 @@ module tk_cfg_commit #(
     input  [               31:0] sh_rd_data_i,
     input                        sh_rd_double_i,
 
-    output reg                       load_o,
-    output reg [`TK_CFG_INDEX_W-1:0] load_index_o,
-    output reg [               31:0] load_data_o,
-    output reg                       load_keep_o,
+    output                       load_o,
+    output [`TK_CFG_INDEX_W-1:0] load_index_o,
+    output [               31:0] load_data_o,
+    output                       load_keep_o,
 
     output                       rb_own_o,
     output [`TK_CFG_INDEX_W-1:0] rb_index_o,
@@ -50,7 +50,8 @@ module tk_cfg_commit #(
     output [31:0] cfg_crc_o,
     output [`TK_SMALL_CNT_W-1:0] host_count_o,
     output [`TK_SMALL_CNT_W-1:0] mask_count_o,
-    output step_ok_o
+    output step_ok_o,
+    output mismatch_o
 );
 
   localparam IW = `TK_CFG_INDEX_W;
@@ -77,6 +78,7 @@ module tk_cfg_commit #(
   localparam [IW-1:0] READBACK_DELAY = 5;
   localparam [IW-1:0] CRC_DELAY = 6;
   localparam [IW-1:0] CHECK_LAST = `TK_CFG_WORDS + 4;
+  localparam [IW-1:0] REFUSE_LAST = `TK_CFG_WORDS + 5;
   localparam [IW-1:0] COPY_LAST = `TK_CFG_WORDS + 5;
   localparam [IW-1:0] INIT_LAST = `TK_CFG_WORDS + 6;
   localparam [IW-1:0] INHIBIT_LAST = 1;
@@ -112,12 +114,14 @@ module tk_cfg_commit #(
   localparam RESULT_W = 2 + IW;
   localparam STAT_W = 64 + 2 * CW;
 
-  // Triplet mismatch flags, watched by the bound checker
+  // Triplet mismatch flags, also watched by the bound checker
   wire unused_mismatch_control;
   wire unused_mismatch_check_state;
   wire unused_mismatch_result;
   wire unused_mismatch_status;
   wire unused_mismatch_elapsed_high;
+  wire mismatch_decode_index;
+  wire mismatch_load;
 
   tk_tmr_reg #(
       .WIDTH      (CTRL_W),
@@ -208,12 +212,21 @@ module tk_cfg_commit #(
   wire [  31:0] decode_mask;
   wire          decode_mapped;
 
-  // Register the decoded word's index one step ahead, so the tables start from a flop
-  reg  [IW-1:0] decode_index;
+  // Register the decoded word's index one step ahead, so the tables start from a
+  // voter. It is triplicated with the load below, because an upset in either
+  // would load a wrong word that the read-back CRC then takes as right.
+  wire [IW-1:0] decode_index;
 
-  always @(posedge clk) begin
-    decode_index <= step_q - (DECODE_DELAY - 1'b1);
-  end
+  tk_tmr_reg #(
+      .WIDTH(IW)
+  ) u_decode_index (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (step_q - (DECODE_DELAY - 1'b1)),
+      .q_o       (decode_index),
+      .mismatch_o(mismatch_decode_index)
+  );
 
   tk_cfg_defaults #(
       .N_TILES (N_TILES),
@@ -323,21 +336,22 @@ module tk_cfg_commit #(
   );
 
   // Load the active set one word a cycle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      load_o <= 1'b0;
-      load_keep_o <= 1'b0;
-    end else begin
-      load_o <= word_copy & decode_step & (seq_safe_q ? decode_mapped :
-                                           (sh_rd_valid_i & ~sh_rd_double_i));
-      load_keep_o <= seq_safe_q;
-    end
-  end
+  localparam LOAD_W = 2 + IW + 32;
 
-  always @(posedge clk) begin
-    load_index_o <= decode_index;
-    load_data_o  <= seq_safe_q ? decode_default : (sh_rd_data_i & decode_mask);
-  end
+  wire load_d = word_copy & decode_step & (seq_safe_q ? decode_mapped :
+                                           (sh_rd_valid_i & ~sh_rd_double_i));
+  wire [31:0] load_data_d = seq_safe_q ? decode_default : (sh_rd_data_i & decode_mask);
+
+  tk_tmr_reg #(
+      .WIDTH(LOAD_W)
+  ) u_load (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({load_d, seq_safe_q, decode_index, load_data_d}),
+      .q_o       ({load_o, load_keep_o, load_index_o, load_data_o}),
+      .mismatch_o(mismatch_load)
+  );
 
   // Sequence control
   wire drained = ~window_busy_i & ~events_in_flight_i;
@@ -407,20 +421,32 @@ module tk_cfg_commit #(
           fail_index_d = check_index;
         end
         if (step_q == CHECK_LAST) begin
-          step_d = 0;
           if (check_fail_q) begin
             refused_d = 1'b1;
             refused_index_d = fail_index_q;
-            seq_host_d = 1'b0;
-            state_d = seq_mask_q ? ST_INHIBIT : ST_IDLE;
+            if (seq_mask_q) begin
+              state_d = ST_INHIBIT;
+              step_d  = 0;
+            end
           end else begin
             refused_d = 1'b0;
-            state_d   = ST_INHIBIT;
+            state_d = ST_INHIBIT;
+            step_d = 0;
           end
+        end
+
+        // End a refused sequence one cycle after its check, hold included
+        if (step_q == REFUSE_LAST) begin
+          state_d = ST_IDLE;
+          step_d = 0;
+          seq_host_d = 1'b0;
         end
       end
 
       ST_INHIBIT: begin
+        // Drop the host part of a refused sequence that a mask request joined,
+        // one cycle into its inhibit, so its shadow hold ends as a lone refusal's
+        if (check_fail_q) seq_host_d = 1'b0;
         if (step_q == INHIBIT_LAST) begin
           state_d = ST_DRAIN;
           step_d  = 0;
@@ -487,7 +513,7 @@ module tk_cfg_commit #(
   always @(*) begin
     case (state_q)
       ST_INIT: step_ok = (step_q <= INIT_LAST);
-      ST_CHECK: step_ok = (step_q <= CHECK_LAST);
+      ST_CHECK: step_ok = (step_q <= REFUSE_LAST);
       ST_INHIBIT: step_ok = (step_q <= INHIBIT_LAST);
       ST_COPY: step_ok = (step_q <= COPY_LAST);
       ST_SETTLE: step_ok = (step_q <= SETTLE_LAST);
@@ -496,6 +522,10 @@ module tk_cfg_commit #(
   end
 
   assign step_ok_o = step_ok;
+
+  assign mismatch_o = unused_mismatch_control | unused_mismatch_check_state |
+      unused_mismatch_result | unused_mismatch_status | unused_mismatch_elapsed_high |
+      unused_mismatch_crc | unused_mismatch_rb_index | mismatch_decode_index | mismatch_load;
 
   wire unused_ok = &{1'b0, issue_mask};
 

@@ -659,8 +659,6 @@ module tk_top #(
   );
 
   // Count corrected upsets by group
-  assign unit_mismatch[`TK_UNIT_CFG] = 1'b0;
-
   tk_upset_count u_upset_count (
       .clk       (clk),
       .rst_n     (rst_sync_n),
@@ -817,7 +815,8 @@ module tk_top #(
       .l2_uncorrectable_i    (l2_uncorrectable),
       .l1_invalid_i          (l1_invalid),
       .l2_invalid_i          (l2_invalid),
-      .heartbeat_o           (heartbeat[`TK_UNIT_CFG])
+      .heartbeat_o           (heartbeat[`TK_UNIT_CFG]),
+      .tmr_mismatch_o        (unit_mismatch[`TK_UNIT_CFG])
   );
 
 endmodule
