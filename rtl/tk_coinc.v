@@ -60,16 +60,17 @@ module tk_coinc #(
   localparam STRETCH_W = `TK_WIN_W - 1;
   localparam SPK_TKR_BASE = N_TILES;
   localparam SPK_CAL_BASE = N_TILES + LAYERS * N_TOWERS;
+  localparam BEAT_W = 4;
 
   // Clear the delay lines and stretchers on a flush or a local reset
   wire clear = flush_i | local_rst_i;
 
-  // Run the free-running stamp, triplicated because the tower delays and the heartbeat follow it
-  wire [`TK_DELAY_W-1:0] stamp;
+  // Run the beat stamp, triplicated because the heartbeat follows it
+  wire [BEAT_W-1:0] stamp;
   wire unused_stamp_mismatch;
 
   tk_tmr_reg #(
-      .WIDTH(`TK_DELAY_W)
+      .WIDTH(BEAT_W)
   ) u_stamp (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -77,6 +78,27 @@ module tk_coinc #(
       .d_i       (stamp + 1'b1),
       .q_o       (stamp),
       .mismatch_o(unused_stamp_mismatch)
+  );
+
+  // Count the cycles since the last clear or reset, saturating above the longest
+  // delay. Every tower delay reads its output through this count, so it is
+  // triplicated.
+  wire [`TK_DELAY_W-1:0] age;
+  wire age_full = &age;
+  wire [`TK_DELAY_W-1:0] age_next = (!rst_n || clear) ? {{(`TK_DELAY_W - 1) {1'b0}}, 1'b1} :
+      age_full ? age : age + 1'b1;
+  wire unused_age_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH      (`TK_DELAY_W),
+      .RESET_VALUE(1)
+  ) u_age (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (age_next),
+      .q_o       (age),
+      .mismatch_o(unused_age_mismatch)
   );
 
   // Delay each tile hit with its unavailable flag
@@ -100,7 +122,8 @@ module tk_coinc #(
     end
   endgenerate
 
-  // Delay each tower state, with its calorimeter flags taken on arrival
+  // Delay each tower state, with its calorimeter flags taken on arrival and
+  // registered in the first stage
   wire [N_TOWERS*LAYERS-1:0] x_delayed;
   wire [N_TOWERS*LAYERS-1:0] y_delayed;
   wire [       N_TOWERS-1:0] cal_low_delayed;
@@ -116,13 +139,13 @@ module tk_coinc #(
 
       tk_tower_delay #(
           .STATE_W(TOWER_W),
-          .DEPTH  (8)
+          .DEPTH  (`TK_DELAY_MAX)
       ) u_delay (
           .clk(clk),
           .rst_n(rst_n),
           .clear_i(clear),
           .delay_i(cfg_tower_delay_i[tw*`TK_DELAY_W+:`TK_DELAY_W]),
-          .stamp_i(stamp),
+          .age_next_i(age_next),
           .state_i({
             cal_high_flag,
             cal_low_flag,
@@ -281,7 +304,7 @@ module tk_coinc #(
     if (!rst_n || local_rst_i) begin
       heartbeat_reg <= 1'b0;
     end else begin
-      heartbeat_reg <= (stamp[3:0] == 4'hF) && window_legal;
+      heartbeat_reg <= (stamp == {BEAT_W{1'b1}}) && window_legal;
     end
   end
 

@@ -4,80 +4,68 @@
 
 module tk_tower_delay #(
     parameter STATE_W = 19,
-    parameter DEPTH   = 8
+    parameter DEPTH   = `TK_DELAY_MAX
 ) (
     input                    clk,
     input                    rst_n,
     input                    clear_i,
     input  [`TK_DELAY_W-1:0] delay_i,
-    input  [`TK_DELAY_W-1:0] stamp_i,
+    input  [`TK_DELAY_W-1:0] age_next_i,
     input  [    STATE_W-1:0] state_i,
     output [    STATE_W-1:0] state_o
 );
 
-  localparam ENTRY_W = STATE_W + `TK_DELAY_W;
-  localparam LEVEL_W = $clog2(DEPTH + 1);
+  // The output register is the last stage, so the deepest tap is two short of the delay
+  localparam STAGES = DEPTH - 1;
+  localparam [`TK_DELAY_W-1:0] TAP_OFFSET = 2;
 
-  wire               delay_zero = (delay_i == {`TK_DELAY_W{1'b0}});
-  wire               delay_one = (delay_i == {{(`TK_DELAY_W - 1) {1'b0}}, 1'b1});
-  wire               use_queue = ~delay_zero & ~delay_one;
-
-  // Remember the previous state, which is also the one-cycle delay
-  reg  [STATE_W-1:0] last_reg;
-  wire               change = (state_i != last_reg);
+  // Decode the delay a cycle ahead. These registers reload every cycle, through
+  // reset as well, so an upset lasts one cycle and no write depends on the delay.
+  reg                   zero_reg;
+  reg                   one_reg;
+  reg                   valid_reg;
+  reg [`TK_DELAY_W-1:0] tap_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || clear_i) begin
-      last_reg <= {STATE_W{1'b0}};
-    end else begin
-      last_reg <= state_i;
+    zero_reg  <= (delay_i == {`TK_DELAY_W{1'b0}});
+    one_reg   <= (delay_i == {{(`TK_DELAY_W - 1) {1'b0}}, 1'b1});
+    valid_reg <= (age_next_i >= delay_i);
+    tap_reg   <= delay_i - TAP_OFFSET;
+  end
+
+  // Shift every state through the stages
+  reg     [STATE_W-1:0] stage_reg[0:STAGES-1];
+  integer               s;
+
+  always @(posedge clk) begin
+    stage_reg[0] <= state_i;
+    for (s = 1; s < STAGES; s = s + 1) begin
+      stage_reg[s] <= stage_reg[s-1];
     end
   end
 
-  // Queue each change with its arrival stamp
-  wire                   queue_rst_n = rst_n & ~clear_i;
-  wire                   push = change & use_queue & ~clear_i;
-  /* verilator lint_off UNUSEDSIGNAL */  // full and level are watched by the bound checker
-  wire                   full;
-  wire [    LEVEL_W-1:0] level;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                   empty;
-  wire [    ENTRY_W-1:0] head;
-  wire [    STATE_W-1:0] head_state = head[STATE_W-1:0];
-  wire [`TK_DELAY_W-1:0] head_stamp = head[ENTRY_W-1:STATE_W];
+  // Select the state that leaves in the next cycle
+  reg     [STATE_W-1:0] tap;
+  integer               k;
 
-  // Release the head in the cycle before its age reaches the delay
-  wire [`TK_DELAY_W-1:0] head_age = stamp_i - head_stamp;
-  wire [`TK_DELAY_W-1:0] release_age = delay_i - 1'b1;
-  wire                   pop = ~empty & (head_age >= release_age);
+  always @* begin
+    tap = {STATE_W{one_reg}} & state_i;
+    for (k = 0; k < STAGES; k = k + 1) begin
+      tap = tap | ({STATE_W{tap_reg == k[`TK_DELAY_W-1:0]}} & stage_reg[k]);
+    end
+  end
 
-  tk_fifo #(
-      .WIDTH   (ENTRY_W),
-      .DEPTH   (DEPTH),
-      .TMR_PTRS(0)
-  ) u_queue (
-      .clk        (clk),
-      .rst_n      (queue_rst_n),
-      .push_i     (push),
-      .push_data_i({stamp_i, state_i}),
-      .full_o     (full),
-      .pop_i      (pop),
-      .pop_data_o (head),
-      .empty_o    (empty),
-      .level_o    (level)
-  );
-
-  // Hold the released state
+  // Read a state taken at or before the last clear as unknown with zero primitives
   reg [STATE_W-1:0] out_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || clear_i) begin
+    if (!rst_n || clear_i || !valid_reg) begin
       out_reg <= {STATE_W{1'b0}};
-    end else if (pop) begin
-      out_reg <= head_state;
+    end else begin
+      out_reg <= tap;
     end
   end
 
-  assign state_o = delay_zero ? state_i : delay_one ? last_reg : out_reg;
+  assign state_o = zero_reg ? state_i : out_reg;
 
 endmodule
