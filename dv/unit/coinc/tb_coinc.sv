@@ -12,6 +12,7 @@ module tb_coinc;
   localparam HIST = 128;
   localparam SUM_W = `TK_FE_SUM_W;
   localparam MAX_CYCLES = 3000000;
+  localparam TOWER_W = 2 * NL + 3;
 
   // Clock and the DUT inputs of the current cycle
   reg clk = 1'b0;
@@ -133,30 +134,31 @@ module tb_coinc;
   string                  test_name;
   bit                     random_background;
   bit                     running;
+  bit                     upset_due;
 
   typedef struct {
     int cycle;
     int t0;
     bit [SUM_W-1:0] summary;
   } event_t;
-  event_t             events       [   $];
+  event_t             events     [   $];
 
   // Reference model state
-  bit     [   NT-1:0] h_hist       [HIST];
-  bit     [   NT-1:0] u_hist       [HIST];
-  bit                 k_hist       [HIST] [NW];
-  bit     [      7:0] x_hist       [HIST] [NW];
-  bit     [      7:0] y_hist       [HIST] [NW];
-  bit     [      7:0] lo_hist      [HIST] [NW];
-  bit     [      7:0] hi_hist      [HIST] [NW];
+  bit     [   NT-1:0] h_hist     [HIST];
+  bit     [   NT-1:0] u_hist     [HIST];
+  bit                 k_hist     [HIST] [NW];
+  bit     [      7:0] x_hist     [HIST] [NW];
+  bit     [      7:0] y_hist     [HIST] [NW];
+  bit     [      7:0] lo_hist    [HIST] [NW];
+  bit     [      7:0] hi_hist    [HIST] [NW];
 
-  bit     [   NT-1:0] hd_hist      [HIST];
-  bit     [   NT-1:0] ud_hist      [HIST];
-  bit     [NW*NL-1:0] xd_hist      [HIST];
-  bit     [NW*NL-1:0] yd_hist      [HIST];
-  bit     [   NW-1:0] cld_hist     [HIST];
-  bit     [   NW-1:0] chd_hist     [HIST];
-  bit     [   NW-1:0] unkd_hist    [HIST];
+  bit     [   NT-1:0] hd_hist    [HIST];
+  bit     [   NT-1:0] ud_hist    [HIST];
+  bit     [NW*NL-1:0] xd_hist    [HIST];
+  bit     [NW*NL-1:0] yd_hist    [HIST];
+  bit     [   NW-1:0] cld_hist   [HIST];
+  bit     [   NW-1:0] chd_hist   [HIST];
+  bit     [   NW-1:0] unkd_hist  [HIST];
 
   bit     [   NT-1:0] xs_tile;
   bit     [   NT-1:0] xs_unav;
@@ -180,16 +182,31 @@ module tb_coinc;
   bit                 p_periodic;
   bit                 p_pattern;
 
-  int                 last_clear;
-  int                 last_flush;
-  bit                 win_open;
-  int                 win_t0_cycle;
-  int                 win_t0_stamp;
-  int                 win_len;
-  bit     [SUM_W-1:0] win_summary;
+  // Upset effects on the delayed tower state: a flip by source cycle (a stage),
+  // and a flip or a replacement by output cycle (the output and tap registers)
+  typedef enum {
+    OVR_NONE,
+    OVR_ZERO,
+    OVR_RAW,
+    OVR_RAW_OR
+  } override_kind_t;
+
+  bit             [TOWER_W-1:0] source_flip  [HIST][NW];
+  bit             [TOWER_W-1:0] output_flip  [HIST][NW];
+  override_kind_t               override_kind[HIST][NW];
+  int                           override_a   [HIST][NW];
+  int                           override_b   [HIST][NW];
+
+  int                           last_clear;
+  int                           last_flush;
+  bit                           win_open;
+  int                           win_t0_cycle;
+  int                           win_t0_stamp;
+  int                           win_len;
+  bit             [  SUM_W-1:0] win_summary;
 
   // Seeded generator
-  bit     [     63:0] rng_state;
+  bit             [       63:0] rng_state;
 
   function automatic int unsigned rnd();
     rng_state = rng_state ^ (rng_state << 13);
@@ -230,9 +247,12 @@ module tb_coinc;
       chd_hist[m] = '0;
       unkd_hist[m] = '0;
       for (int w = 0; w < NW; w++) begin
-        k_hist[m][w]  = 1'b0;
-        x_hist[m][w]  = 8'h00;
-        y_hist[m][w]  = 8'h00;
+        source_flip[m][w] = '0;
+        output_flip[m][w] = '0;
+        override_kind[m][w] = OVR_NONE;
+        k_hist[m][w] = 1'b0;
+        x_hist[m][w] = 8'h00;
+        y_hist[m][w] = 8'h00;
         lo_hist[m][w] = 8'h00;
         hi_hist[m][w] = 8'h00;
       end
@@ -262,6 +282,19 @@ module tb_coinc;
     win_open = 1'b0;
     win_summary = '0;
   endtask
+
+  // Tower state of cycle m as the delay stores it, calorimeter flags included
+  function automatic bit [TOWER_W-1:0] tower_raw(int m, int w);
+    bit known;
+    known = k_hist[m%HIST][w];
+    return {
+      known && (hi_hist[m%HIST][w] >= cfg_cal_high),
+      known && (lo_hist[m%HIST][w] >= cfg_cal_low),
+      y_hist[m%HIST][w],
+      x_hist[m%HIST][w],
+      known
+    };
+  endfunction
 
   // Evaluate the specification for the current cycle and compare
   task automatic ref_cycle();
@@ -309,9 +342,10 @@ module tb_coinc;
     h_hist[slot] = tile_hit;
     u_hist[slot] = tile_unavail;
     for (int w = 0; w < NW; w++) begin
-      k_hist[slot][w]  = tower_known[w];
-      x_hist[slot][w]  = tkr_x[8*w+:8];
-      y_hist[slot][w]  = tkr_y[8*w+:8];
+      source_flip[slot][w] = '0;
+      k_hist[slot][w] = tower_known[w];
+      x_hist[slot][w] = tkr_x[8*w+:8];
+      y_hist[slot][w] = tkr_y[8*w+:8];
       lo_hist[slot][w] = cal_lo[8*w+:8];
       hi_hist[slot][w] = cal_hi[8*w+:8];
     end
@@ -325,14 +359,23 @@ module tb_coinc;
     end
     for (int w = 0; w < NW; w++) begin
       int src;
-      bit known;
-      src = n - int'(cfg_tower_delay[DW*w+:DW]);
-      known = (src > last_clear) ? k_hist[src%HIST][w] : 1'b0;
-      xd[NL*w+:NL] = (src > last_clear) ? x_hist[src%HIST][w] : 8'h00;
-      yd[NL*w+:NL] = (src > last_clear) ? y_hist[src%HIST][w] : 8'h00;
-      cld[w] = known && (lo_hist[src%HIST][w] >= cfg_cal_low);
-      chd[w] = known && (hi_hist[src%HIST][w] >= cfg_cal_high);
-      unkd[w] = !known;
+      bit [TOWER_W-1:0] state;
+      src   = n - int'(cfg_tower_delay[DW*w+:DW]);
+      state = (src > last_clear) ? tower_raw(src, w) ^ source_flip[src%HIST][w] : '0;
+      case (override_kind[slot][w])
+        OVR_ZERO: state = '0;
+        OVR_RAW: state = tower_raw(override_a[slot][w], w);
+        OVR_RAW_OR: state = tower_raw(override_a[slot][w], w) | tower_raw(override_b[slot][w], w);
+        default: ;
+      endcase
+      state = state ^ output_flip[slot][w];
+      override_kind[slot][w] = OVR_NONE;
+      output_flip[slot][w] = '0;
+      unkd[w] = !state[0];
+      xd[NL*w+:NL] = state[1+:NL];
+      yd[NL*w+:NL] = state[1+NL+:NL];
+      cld[w] = state[1+2*NL];
+      chd[w] = state[2+2*NL];
     end
     hd_hist[slot] = hd;
     ud_hist[slot] = ud;
@@ -546,6 +589,7 @@ module tb_coinc;
     cfg_pattern_mask = s_pattern_mask;
     frame_stb = '0;
     fe_flags = '0;
+    if (upset_due) inject_upset();
     #1;
     ref_cycle();
     if (cycle % 50000 == 0)
@@ -664,6 +708,7 @@ module tb_coinc;
 
   `include "tb_coinc_directed.svh"
   `include "tb_coinc_random.svh"
+  `include "tb_coinc_upset.svh"
 
   initial begin
     int seed;
@@ -696,6 +741,7 @@ module tb_coinc;
     $display("%s: seed %0d", test_name, seed);
     if (test_name == "coinc_directed") run_directed();
     else if (test_name == "coinc_random") run_random();
+    else if (test_name == "coinc_upset") run_upset();
     else begin
       $display("FAIL %s: unknown test", test_name);
       $finish(0);

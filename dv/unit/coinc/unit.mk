@@ -3,15 +3,15 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
-TESTS += coinc_directed coinc_random
+TESTS += coinc_directed coinc_random coinc_upset
 
 COINC_DIR := dv/unit/coinc
-COINC_FIFO ?= rtl/tk_fifo.v
 COINC_RTL := rtl/tk_coinc.v rtl/tk_coinc_cond.v rtl/tk_trig_window.v rtl/tk_tile_delay.v \
-	rtl/tk_tower_delay.v rtl/tk_stretch.v rtl/tk_tmr_reg.v $(COINC_FIFO)
+	rtl/tk_tower_delay.v rtl/tk_stretch.v rtl/tk_tmr_reg.v
 COINC_CHK := dv/checkers/tk_coinc_chk.sv dv/checkers/tk_tower_delay_chk.sv dv/checkers/tk_stretch_chk.sv
 COINC_TB := $(COINC_DIR)/tb_coinc.sv
-COINC_TB_INC := $(COINC_DIR)/tb_coinc_directed.svh $(COINC_DIR)/tb_coinc_random.svh
+COINC_TB_INC := $(COINC_DIR)/tb_coinc_directed.svh $(COINC_DIR)/tb_coinc_random.svh \
+	$(COINC_DIR)/tb_coinc_upset.svh
 COINC_SEED ?= 1
 
 # Build one simulator per test so that parallel runs never share a folder
@@ -31,10 +31,13 @@ define coinc_run
 		exit 1
 endef
 
-.PHONY: test-coinc_directed test-coinc_random
+.PHONY: test-coinc_directed test-coinc_random test-coinc_upset
 
 test-coinc_directed: $(BUILD)/coinc/coinc_directed/Vtb_coinc
 	$(call coinc_run,coinc_directed)
 
 test-coinc_random: $(BUILD)/coinc/coinc_random/Vtb_coinc
 	$(call coinc_run,coinc_random)
+
+test-coinc_upset: $(BUILD)/coinc/coinc_upset/Vtb_coinc
+	$(call coinc_run,coinc_upset)

@@ -1,0 +1,205 @@
+// Upsets in the tower delays during traffic
+
+  typedef enum int {
+    UPSET_STAGE,
+    UPSET_OUT,
+    UPSET_TAP,
+    UPSET_VALID,
+    UPSET_ZERO,
+    UPSET_ONE,
+    UPSET_AGE,
+    UPSET_STAMP,
+    UPSET_KINDS
+  } upset_kind_t;
+
+  localparam STAGES = `TK_DELAY_MAX - 1;
+  localparam BEAT_W = 4;
+
+  string upset_names[UPSET_KINDS] = '{"stage", "out", "tap", "valid", "zero", "one", "age", "stamp"};
+  int    upset_kind;
+  int    upset_tower;
+  int    upset_index;
+  int    upset_bit;
+  int    upset_copy;
+  int    upsets_done                [UPSET_KINDS];
+  int    upsets_seen                [UPSET_KINDS];
+  event  upset_event;
+
+  // Flip the chosen flop of one tower delay
+  genvar gw;
+  generate
+    for (gw = 0; gw < NW; gw++) begin : g_flip
+      always @(upset_event) begin
+        if (upset_tower == gw) begin
+          case (upset_kind)
+            UPSET_STAGE:
+            dut.g_tower[gw].u_delay.stage_reg[upset_index][upset_bit] =
+                ~dut.g_tower[gw].u_delay.stage_reg[upset_index][upset_bit];
+            UPSET_OUT:
+            dut.g_tower[gw].u_delay.out_reg[upset_bit] = ~dut.g_tower[gw].u_delay.out_reg[upset_bit];
+            UPSET_TAP:
+            dut.g_tower[gw].u_delay.tap_reg[upset_bit] = ~dut.g_tower[gw].u_delay.tap_reg[upset_bit];
+            UPSET_VALID: dut.g_tower[gw].u_delay.valid_reg = ~dut.g_tower[gw].u_delay.valid_reg;
+            UPSET_ZERO: dut.g_tower[gw].u_delay.zero_reg = ~dut.g_tower[gw].u_delay.zero_reg;
+            UPSET_ONE: dut.g_tower[gw].u_delay.one_reg = ~dut.g_tower[gw].u_delay.one_reg;
+            default: ;
+          endcase
+        end
+      end
+    end
+  endgenerate
+
+  // Flip one copy of the clear age or the beat stamp
+  task automatic flip_copy();
+    case ({
+      upset_kind == UPSET_AGE, 2'(upset_copy)
+    })
+      3'b100: dut.u_age.copy0_reg[upset_bit] = ~dut.u_age.copy0_reg[upset_bit];
+      3'b101: dut.u_age.copy1_reg[upset_bit] = ~dut.u_age.copy1_reg[upset_bit];
+      3'b110: dut.u_age.copy2_reg[upset_bit] = ~dut.u_age.copy2_reg[upset_bit];
+      3'b000: dut.u_stamp.copy0_reg[upset_bit] = ~dut.u_stamp.copy0_reg[upset_bit];
+      3'b001: dut.u_stamp.copy1_reg[upset_bit] = ~dut.u_stamp.copy1_reg[upset_bit];
+      default: dut.u_stamp.copy2_reg[upset_bit] = ~dut.u_stamp.copy2_reg[upset_bit];
+    endcase
+  endtask
+
+  // Replace the delayed state of a tower in one output cycle
+  task automatic expect_override(int out_cycle, int w, override_kind_t kind, int a, int b);
+    override_kind[out_cycle%HIST][w] = kind;
+    override_a[out_cycle%HIST][w] = a;
+    override_b[out_cycle%HIST][w] = b;
+  endtask
+
+  // Flip one flop in the cycle being applied, and tell the model what the
+  // specified output becomes. The registers of a tower delay hold the state of
+  // cycle n - 1 - k in stage k, and the decoded delay of the cycle before.
+  task automatic inject_upset();
+    int n;
+    int w;
+    int d;
+    int tap;
+    bit clear_now;
+    bit valid_now;
+    bit seen;
+    upset_due = 1'b0;
+    n = cycle;
+    upset_kind = rnd() % UPSET_KINDS;
+    upset_tower = rnd() % NW;
+    upset_copy = rnd() % 3;
+    w = upset_tower;
+    d = int'(cfg_tower_delay[DW*w+:DW]);
+    clear_now = flush || local_rst;
+    valid_now = !clear_now && (n + 1 - d > last_clear);
+    seen = 1'b0;
+    case (upset_kind)
+      UPSET_STAGE: begin
+        upset_index = rnd() % STAGES;
+        upset_bit = rnd() % TOWER_W;
+        if (d >= 2 && upset_index <= d - 2) begin
+          source_flip[(n-1-upset_index)%HIST][w] ^= TOWER_W'(1) << upset_bit;
+          seen = 1'b1;
+        end
+      end
+      UPSET_OUT: begin
+        upset_bit = rnd() % TOWER_W;
+        if (d != 0) begin
+          output_flip[n%HIST][w] ^= TOWER_W'(1) << upset_bit;
+          seen = 1'b1;
+        end
+      end
+      UPSET_TAP: begin
+        upset_bit = rnd() % DW;
+        tap = ((d - 2) & 63) ^ (1 << upset_bit);
+        if (d != 0 && valid_now) begin
+          if (d == 1 && tap < STAGES) expect_override(n + 1, w, OVR_RAW_OR, n, n - 1 - tap);
+          else if (d == 1) expect_override(n + 1, w, OVR_RAW, n, 0);
+          else if (tap < STAGES) expect_override(n + 1, w, OVR_RAW, n - 1 - tap, 0);
+          else expect_override(n + 1, w, OVR_ZERO, 0, 0);
+          seen = 1'b1;
+        end
+      end
+      UPSET_VALID: begin
+        if (d != 0 && !clear_now) begin
+          if (valid_now) expect_override(n + 1, w, OVR_ZERO, 0, 0);
+          else expect_override(n + 1, w, OVR_RAW, n + 1 - d, 0);
+          seen = 1'b1;
+        end
+      end
+      UPSET_ZERO: begin
+        if (d == 0) expect_override(n, w, OVR_ZERO, 0, 0);
+        else expect_override(n, w, OVR_RAW, n, 0);
+        seen = 1'b1;
+      end
+      UPSET_ONE: begin
+        if (d == 1 && valid_now) begin
+          expect_override(n + 1, w, OVR_ZERO, 0, 0);
+          seen = 1'b1;
+        end else if (d >= 2 && valid_now) begin
+          expect_override(n + 1, w, OVR_RAW_OR, n, n + 1 - d);
+          seen = 1'b1;
+        end
+      end
+      UPSET_AGE: begin
+        upset_bit = rnd() % DW;
+        flip_copy();
+      end
+      default: begin
+        upset_bit = rnd() % BEAT_W;
+        flip_copy();
+      end
+    endcase
+    if (upset_kind < UPSET_AGE) ->upset_event;
+    upsets_done[upset_kind]++;
+    if (seen) upsets_seen[upset_kind]++;
+  endtask
+
+  // Random traffic with one upset at a time. The bound checkers compare the
+  // delays with their own history, so they are off until an upset has passed
+  // the deepest tap, and the model alone judges those cycles.
+  task automatic run_upset();
+    int seed_base;
+    seed_base = int'(rng_state[31:0]);
+    for (int k = 0; k < UPSET_KINDS; k++) begin
+      upsets_done[k] = 0;
+      upsets_seen[k] = 0;
+    end
+    for (int segment = 0; segment < 3; segment++) begin
+      rng_state = 64'h2545_F491_4F6C_DD1D ^ 64'(seed_base + segment * 104729);
+      $display("%s: segment %0d", test_name, segment);
+      for (int w = 0; w < NW; w++) tower_phase[w] = rnd() % 8;
+      unavail_burst_left = 0;
+      inhibit_burst_left = 0;
+      particle_rate = 5000;
+      random_background = 1;
+      commit_begin();
+      random_config();
+      commit_end();
+      for (int block = 0; block < 150; block++) begin
+        int action;
+        steps(rnd_range(20, 200));
+        action = rnd() % 20;
+        if (action == 0) begin
+          commit_begin();
+          random_config();
+          commit_end();
+        end else if (action == 1) begin
+          random_local_reset();
+        end
+        $assertoff;
+        upset_due = 1'b1;
+        steps(2 * `TK_DELAY_MAX);
+        $asserton;
+      end
+      random_background = 0;
+      quiet_inputs();
+      idle(200);
+    end
+
+    // Report the upsets and refuse a run that missed a kind
+    for (int k = 0; k < UPSET_KINDS; k++) begin
+      $display("%s: %s %0d upsets, %0d with a predicted change", test_name, upset_names[k],
+               upsets_done[k], upsets_seen[k]);
+      expect_true(upsets_done[k] > 0, $sformatf("no %s upset", upset_names[k]));
+      if (k < UPSET_AGE) expect_true(upsets_seen[k] > 0, $sformatf("no %s upset with a change", upset_names[k]));
+    end
+  endtask
