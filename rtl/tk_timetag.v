@@ -127,11 +127,11 @@ module tk_timetag (
   wire [WIDE_W-1:0] half_less_one_wide;
   wire [WIDE_W-1:0] wrap_half_wide;
 
-  // Split every wide sum in two halves with a carry select. The halves are
-  // kept, because synthesis otherwise rebuilds each sum as one ripple chain.
+  // Add with a Kogge-Stone prefix tree. Every level is kept, because synthesis
+  // otherwise rebuilds each sum as a ripple chain that misses the clock.
   localparam ADDS = 12;
-  localparam LOW_W = WIDE_W / 2;
-  localparam HIGH_W = WIDE_W - LOW_W;
+  localparam LEVELS = $clog2(WIDE_W);
+  localparam TREE_W = WIDE_W * (LEVELS + 1);
 
   wire [ADDS*WIDE_W-1:0] add_a;
   wire [ADDS*WIDE_W-1:0] add_b;
@@ -139,18 +139,46 @@ module tk_timetag (
   wire [ADDS*WIDE_W-1:0] add_sum;
 
   genvar add;
+  genvar level;
+  genvar position;
 
   generate
     for (add = 0; add < ADDS; add = add + 1) begin : g_add
       wire [WIDE_W-1:0] a = add_a[add*WIDE_W+:WIDE_W];
       wire [WIDE_W-1:0] b = add_b[add*WIDE_W+:WIDE_W];
+      wire carry_in = add_carry[add];
+      wire [WIDE_W-1:0] half_sum = a ^ b;
+      /* verilator lint_off UNUSEDSIGNAL */  // the last level of propagate and the top carry are not needed
       (* keep *)
-      wire [LOW_W:0] low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + {{LOW_W{1'b0}}, add_carry[add]};
+      wire [TREE_W-1:0] generate_tree;
       (* keep *)
-      wire [HIGH_W-1:0] high = a[WIDE_W-1:LOW_W] + b[WIDE_W-1:LOW_W];
-      (* keep *)
-      wire [HIGH_W-1:0] high_plus_one = a[WIDE_W-1:LOW_W] + b[WIDE_W-1:LOW_W] + 1'b1;
-      assign add_sum[add*WIDE_W+:WIDE_W] = {low[LOW_W] ? high_plus_one : high, low[LOW_W-1:0]};
+      wire [TREE_W-1:0] propagate_tree;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Fold the carry in into the generate of bit 0
+      assign generate_tree[WIDE_W-1:0] = {
+        a[WIDE_W-1:1] & b[WIDE_W-1:1], (a[0] & b[0]) | (half_sum[0] & carry_in)
+      };
+      assign propagate_tree[WIDE_W-1:0] = half_sum;
+
+      // Join each position with the one 2^level below it
+      for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+        for (position = 0; position < WIDE_W; position = position + 1) begin : g_position
+          localparam HERE = level * WIDE_W + position;
+          localparam NEXT = HERE + WIDE_W;
+          if (position >= (1 << level)) begin : g_join
+            assign generate_tree[NEXT] = generate_tree[HERE] |
+                (propagate_tree[HERE] & generate_tree[HERE-(1<<level)]);
+            assign propagate_tree[NEXT] = propagate_tree[HERE] & propagate_tree[HERE-(1<<level)];
+          end else begin : g_pass
+            assign generate_tree[NEXT]  = generate_tree[HERE];
+            assign propagate_tree[NEXT] = propagate_tree[HERE];
+          end
+        end
+      end
+
+      assign add_sum[add*WIDE_W+:WIDE_W] = half_sum ^
+          {generate_tree[LEVELS*WIDE_W+:WIDE_W-1], carry_in};
     end
   endgenerate
 
