@@ -1,21 +1,56 @@
 // Tiaki-TRG CRC-32 word step
 
 module tk_crc32 (
-    input [31:0] crc_i,
-    input [31:0] data_i,
-    output reg [31:0] crc_o
+    input  [31:0] crc_i,
+    input  [31:0] data_i,
+    output [31:0] crc_o
 );
 
   localparam [31:0] POLY_REFLECTED = 32'hEDB8_8320;
 
-  integer bit_index;
-
-  // Shift the word in least significant bit first, as the reflected CRC-32 does
-  always @(*) begin
-    crc_o = crc_i;
-    for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
-      crc_o = (crc_o >> 1) ^ ((crc_o[0] ^ data_i[bit_index]) ? POLY_REFLECTED : 32'h0000_0000);
+  // Shift a word in least significant bit first, as the reflected CRC-32 does.
+  // With a word as wide as the CRC, the data only adds to the CRC before the
+  // shifts, so the step is a fixed matrix applied to crc_i ^ data_i.
+  function [31:0] shift_word;
+    input [31:0] value;
+    integer bit_index;
+    begin
+      shift_word = value;
+      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+        shift_word = (shift_word >> 1) ^ (shift_word[0] ? POLY_REFLECTED : 32'h0000_0000);
+      end
     end
-  end
+  endfunction
+
+  wire [31:0] sum = crc_i ^ data_i;
+
+  // XOR each output bit over a balanced tree of 32 leaves. The tree nodes are
+  // kept, because synthesis otherwise chains them into one slow line.
+  genvar row;
+  genvar node;
+
+  generate
+    for (row = 0; row < 32; row = row + 1) begin : g_row
+      (* keep *)
+      wire [62:0] tree;
+
+      // Take the input bits whose image reaches this output bit
+      for (node = 0; node < 32; node = node + 1) begin : g_leaf
+        localparam [31:0] IMAGE = shift_word(32'h0000_0001 << node);
+        if (IMAGE[row]) begin : g_used
+          assign tree[31+node] = sum[node];
+        end else begin : g_unused
+          assign tree[31+node] = 1'b0;
+        end
+      end
+
+      // Join the leaves pairwise up to the root
+      for (node = 0; node < 31; node = node + 1) begin : g_node
+        assign tree[node] = tree[2*node+1] ^ tree[2*node+2];
+      end
+
+      assign crc_o[row] = tree[0];
+    end
+  endgenerate
 
 endmodule
