@@ -25,10 +25,19 @@ N_CORES           16       2       Layer-1 cores
 N_NPC             8        2       Neurons per core
 N_OUT             16       2       Output neurons
 N_ENG             16       2       Trigger engines
+FLIGHT_DEPTH      128      8       Entries of the trigger's in-flight queue
+LATENCY_MIN       96       12      Lowest latency L the trigger is built for
+LATENCY_MAX       255      20      Highest latency L the trigger is built for
 ================  =======  ======  ==========================================
 
 Derived sizes: N_RO = 2 * N_TILES readouts, and N_SPK = N_TILES + 10 * N_TOWERS
 spike inputs (256 in the shipped build).
+
+The proof build keeps the shipped FLIGHT_DEPTH and latency range. Only the
+trigger proofs set the proof values, together with a window W of 1 to 5. The
+trigger needs LATENCY_MIN >= W + 7 for the longest window, and a FLIGHT_DEPTH
+above (LATENCY_MAX - 5) / 2 rounded down, which is the most events that can be
+in flight at W = 1 (125 at L = 255, and 7 at L = 20).
 
 Ports
 -----
@@ -343,7 +352,8 @@ NEURAL_HELD         the neural path was held for tick k, or a neural unit was in
 A row with an uncorrectable error contributes nothing to the sums. Its core
 (or output neuron) is invalid until the host rewrites that row. While the
 neural path is held, every membrane and refractory count is cleared, and the
-outputs are zero. A commit flush clears them too.
+outputs are zero. A commit flush clears them too, and holds the ticks that are
+in flight (see below).
 
 The output of tick k is available to the decision at cycle 16k + 60. The first
 output after reset is that of tick 0, at cycle 60.
@@ -354,8 +364,30 @@ or the unit is in local reset or settling, while the unit computes it: cycles
 encoder, a tick is held when the path is held, or the encoder is in local reset
 or settling, in any cycle of the tick, and in every such cycle the pending
 counts are cleared and hits are ignored. A held tick gives zero spikes and
-clears the membranes and refractory counts. A flush clears them without
-flagging the tick.
+clears the membranes and refractory counts at its update. Its other flags are
+set as for any tick.
+
+A commit flush at cycle f clears every membrane and refractory count, and holds
+every tick whose input was complete before f and whose update is not before f.
+In layer 1 these are the ticks k with 16k + 16 <= f <= 16k + 37. In layer 2
+they are the ticks k with 16k + 16 <= f <= 16k + 57, whose outputs are handed
+over at the cycles f + 3 to f + 44, so every output in that range is zero with
+NEURAL_HELD. With f = 16m + q (0 <= q <= 15) the held ticks are:
+
+=========  ===================  ========================
+q          Layer-1 ticks        Layer-2 ticks
+=========  ===================  ========================
+0 to 5     m - 2 and m - 1      m - 3, m - 2 and m - 1
+6 to 9     m - 1                m - 3, m - 2 and m - 1
+10 to 15   m - 1                m - 2 and m - 1
+=========  ===================  ========================
+
+In the encoder, the flush cycle clears every pending count and ignores its
+hits without counting them, and if f is the last cycle of a tick, that tick
+has no spikes. The encoder does not flag a tick for a flush. So tick m and
+every later tick is built from hits after f only, and starts from membranes as
+after reset. The window of an event that opens at f + 129 or later holds only
+such ticks, and the held ticks lie in the window of no event.
 
 Weight rows
 ~~~~~~~~~~~
@@ -385,13 +417,31 @@ contributes nothing and is not written back until the host rewrites it. Each
 newly marked row is counted once and raises one WEIGHT_ECC fault, and rows
 newly marked in the same cycle share one fault.
 
+The control of the neural path is triplicated: the host port of each layer
+with its request and target, the address and write enable of every weight
+memory, the slot of its pending write-back, the tick sequencers and schedules
+of the spike encoder and both layers, the per-tick flags and the error counts.
+A single upset in any of them is corrected in the next cycle and changes no
+row, spike, flag or count. The write data of the host port, the
+memory write word and the pending write-back are held as SEC-DED words, so an
+upset in one of them is stored as a single-bit error of that row, which is
+corrected when the row is read, written back and counted as a correction. An
+upset in the register that takes a row from its memory is handled the same
+way. An upset in the read data or read status register of a host port changes
+that one read only. The spike vectors, accumulators, membranes, refractory
+counts and decoded rows are not protected, so an upset in one of them can
+change the spikes of the following ticks without a flag.
+
 Decision
 ~~~~~~~~
 
 When its window closes the event waits for its decision at t0 + L, where L is
 LATENCY (96 to 255). Its neural vector and neural flags are the OR of the
 outputs of every tick k with 16k + 15 >= t0 - 2 and 16k <= t0 + W - 1, that is
-the ticks that overlap cycles t0 - p to t0 + W - 1.
+the ticks that overlap cycles t0 - p to t0 + W - 1. The trigger records every
+tick output at cycle 16k + 60 whether or not it is in local reset, and keeps
+the record through the reset, so an event decided after the settle time sees
+its whole neural vector and its neural flags.
 
 The condition vector C has the summary in bits [15:0] and the neural vector in
 bits [31:16]. Engine e fires when it is enabled in the active mode, every bit of
@@ -404,7 +454,7 @@ The decision takes exactly one of five classes, checked in this order:
 ================  ============================================================
 Class             When
 ================  ============================================================
-DEAD              cycle t0 + L is dead for the event (see deadtime), or its in-flight entry is uncorrectable
+DEAD              the event is DEAD by the rule of the deadtime section, or its in-flight entry is uncorrectable
 NO_ENGINE         no engine fires
 PRESCALED         engines fire, but none passes its prescaler
 POLICY_VETO       an engine passes, and a degradation flag whose POLICY bit is set is set
@@ -448,8 +498,9 @@ A cycle n is dead when any of these holds, and live otherwise:
 
 An event is DEAD when cycle t0 + L is dead by busy, the accept deadtime or the
 message queue, or when the trigger or event output unit is in local reset or
-settling during cycle t0 + L - 1. Window inhibition alone does not make an event
-dead.
+settling during cycle t0 + L - 1. This holds for an event in flight during a
+local reset as for any other, and an event in flight that is not dead by this
+rule is decided normally. Window inhibition alone does not make an event DEAD.
 
 LIVE, DEAD and ELAPSED all advance at the end of every cycle, so LIVE + DEAD =
 ELAPSED holds exactly at every cycle.
@@ -558,7 +609,8 @@ Safe        the cycle in which the watchdog requests safe mode, which is the fir
 
 The engine takes a pending request at cycle s. When the engine is idle, s = r + 1.
 When a sequence is running, the request waits, and s is the cycle after that
-sequence's settle time ends (f + 129 of that sequence). When several requests
+sequence's settle time ends (f + 129 of that sequence), or s + 455 of a refused
+sequence that no mask request joined. When several requests
 are pending at s, a safe request is taken first, then a host request, then a
 mask request. A mask request that is pending at s joins a safe or host sequence.
 
@@ -583,11 +635,6 @@ event that opens at i - 1 holds the drain until t0 + L + 1. The pending
 auto-mask is applied at cycle d + 1, and the monitor sees the new active mask
 from d + 2.
 
-A host commit refused by its check sets COMMIT_REFUSED at cycle s + 454. If no
-mask request joined it, the sequence ends there and the engine is idle from
-s + 454, so no window is inhibited. If a mask request joined it, the sequence
-goes on from the inhibit as a mask-only sequence.
-
 Windows are inhibited, and the cycles are dead, from i to f + 128 inclusive.
 STATUS.COMMIT_BUSY is high from r + 1 to f + 128, and longer while another
 request is pending.
@@ -602,19 +649,86 @@ sequence before any pending host commit.
 From the accepted write to CTRL.COMMIT until the copy ends, every APB access to
 the shadow set (0x1000 to 0x16FF) is held with PREADY low, and completes after
 the copy. So the commit applies exactly the shadow set as it was when the
-commit was requested.
+commit was requested. The hold lasts from r + 1 to f - 1, and longer while
+another host request is pending. A held access goes on in the first cycle
+after the hold, as an access whose PENABLE cycle falls there: a write has
+PREADY high one cycle later and a read four cycles later. An access held by a
+sequence with flush f therefore completes with PREADY high in f + 1 (write) or
+f + 4 (read).
 
 After reset the configuration unit fills the shadow set with the reset values
 (STATUS.INIT_BUSY, 455 cycles), holding every APB access with PREADY low.
 The active set starts at the reset values.
 
+Refused commit
+^^^^^^^^^^^^^^
+
+A host commit refused by its check sets COMMIT_REFUSED at cycle s + 454 and
+copies nothing. The shadow hold of a refused sequence ends with cycle s + 454,
+whether or not a mask request joined it, so a held shadow access goes on in
+s + 455. A held write then has PREADY low to s + 455 and high in s + 456, and a
+held read has PREADY low to s + 458 and high in s + 459. If another host
+request is pending, the hold goes on into that request's sequence instead.
+
+If no mask request joined the refused sequence, s + 454 is its last cycle. No
+window is inhibited, STATUS.COMMIT_BUSY is high from r + 1 to s + 454 (and
+longer while another request is pending), and a waiting request is taken at
+s + 455. A host request written during the check is such a waiting request.
+
+If a mask request joined it, the sequence goes on as a mask-only sequence from
+the inhibit at i = s + 454, with the drain, the mask applied at d + 1, the
+flush f = d + 2 and the settle to f + 128. COMMIT_BUSY then stays high to
+f + 128, and a waiting request is taken at f + 129, as for any sequence.
+
+Safe load
+^^^^^^^^^
+
+A safe request is served by a safe sequence, ahead of any waiting host or mask
+request. With the engine idle, s = r + 1. The inhibit starts at i = s + 1, the
+drain ends at d as above, the built-in set is copied from d + 1 to d + 454, the
+flush is f = d + 455 and windows open again from f + 129. STATUS.SAFE_MODE
+reads 1 from cycle d + 2. A host commit that passes its check clears it from
+its own d + 2.
+
+SAFE_MODE is raised to the fault log in cycle d + 2 of a safe sequence that
+starts with STATUS.SAFE_MODE at 0. A safe load in safe mode raises no
+SAFE_MODE fault. The log order rule of the fault log then gives the cycle in
+which the entry is written and its time tag.
+
+Active set CRC
+^^^^^^^^^^^^^^
+
 CFG_CRC holds the CRC-32 (as for messages) of the active set, taken as the 448
 shadow words in index order with reserved bits and unmapped words as zero. It
-is computed during each copy, and recomputed continuously from the active set.
-A mismatch is reported as a configuration fault once the CRC of two sweeps in a
-row differs from CFG_CRC, and again only after a sweep has matched. The copy
-CRC, the read-back word and the sweep's position are triplicated, so a single
-upset in them never raises CFG_CRC.
+is computed from the active set as each copy loads it and reads the new value
+from f + 1 (from cycle 455 after the global reset). The sweep recomputes it
+continuously and reports a mismatch as a CFG_CRC fault.
+
+The sweep reads one active word a cycle in index order, so a pass over the set
+takes 448 cycles. It reads word k in every cycle n with (n - n0) mod 448 = k,
+where n0 is cycle 0 after the global reset, or the first cycle after a local
+reset of CFG. A pass is judged in the cycle after it reads word 447. It matches
+when the CRC of the words as it read them equals CFG_CRC, and mismatches
+otherwise. A pass that reads any word while the engine loads the active set
+(cycles 0 to 454 after the global reset, and d + 1 to d + 454 of a host or
+safe sequence) is not judged, and that copy clears a mismatch seen before it.
+A local reset of CFG also clears it.
+
+CFG_CRC is raised in cycle e + 2, where e is the cycle in which the second of
+two mismatching passes in a row reads word 447. Passes that are not judged do
+not break the row. After a CFG_CRC fault, no further one is raised until a pass
+has matched or a local reset of CFG has ended. The safe sequence that follows
+has its request at r = e + 3.
+
+For example, when active word k changes in cycle c (an upset in all three
+copies) and nothing else changes, the first mismatching pass is the first
+judged pass that reads word k in cycle c or later. If that pass reads word 0
+in cycle p, CFG_CRC is raised in p + 897 and the safe request is at p + 898.
+After a copy, the first pass that can be judged reads word 0 in the first
+cycle n at or after d + 455 with (n - n0) mod 448 = 0.
+
+The copy CRC, the read-back word and the sweep's position are triplicated, so
+a single upset in them never raises CFG_CRC.
 
 Shadow scrubber
 ^^^^^^^^^^^^^^^
@@ -688,16 +802,23 @@ Health monitor
 ~~~~~~~~~~~~~~
 
 The monitor visits readout r at every cycle n with n mod 256 = r. The 256
-cycles between two visits of one readout form a sweep. The visit at cycle v
-folds in the readout's pulses of cycles v - 256 to v - 1 (a pulse is counted in
-the cycle of p). A window is HM_WINDOW sweeps. A sweep counter that starts at 0
-after reset ends a window at every sweep in which it reaches HM_WINDOW - 1 or
-more, and then restarts.
+cycles between two visits of one readout form a sweep, and sweep k covers the
+cycles with n div 256 = k. The visit at cycle v folds in the readout's pulses
+of cycles v - 256 to v - 1 (a pulse is counted in the cycle of p). A window is
+HM_WINDOW sweeps. A sweep counter that starts at 0 after reset ends a window at
+every sweep in which it reaches HM_WINDOW - 1 or more, and then restarts. Each
+sweep compares with the HM_WINDOW of the cycle just before it (n mod 256 =
+255), so every visit of a sweep agrees on whether the sweep ends a window. A
+commit that changes HM_WINDOW therefore takes effect from the first sweep that
+starts after the new value is in the active set. Sweep 0 after a reset uses the
+HM_WINDOW of the last reset cycle.
 
 At each visit, with cnt the window count after adding the new pulses:
 
 - if cnt >= HOT_ON the readout becomes hot
-- at the last visit of a window: hot clears if cnt < HOT_OFF; dead sets if cnt < DEAD_ON, else clears if cnt >= DEAD_OFF; the window count is kept as the last count and restarts at 0
+- at the last visit of a complete window: hot clears if cnt < HOT_OFF; dead sets if cnt < DEAD_ON, else clears if cnt >= DEAD_OFF
+- at the last visit of an incomplete window, hot and dead keep their values
+- at the last visit of every window, the window count is kept as the last count and restarts at 0, and the next window is complete
 - the high time grows by 256 if the readout's level was high in every cycle since the last visit, and is 0 otherwise; stuck is set while the high time is at least HM_STUCK
 
 So a readout whose count reaches exactly HOT_ON is hot. The staged auto-mask
@@ -714,15 +835,67 @@ cleared at its next visit.
 
 The results of a visit at cycle v (flags, staged bit, HM_STATUS count and log
 entry) take effect at cycle v + 3. The visit uses the override and HM_CTRL of
-cycle v and the thresholds and HM_STUCK of cycle v + 2. After a reset of the
-monitor that ends at cycle s, pulses count from s, the first visit is at
-s + 1, counts and high times start at 0, the sweep in which s falls is sweep 0,
-and the first visit never counts as a high sweep. HM_STATUS reads wait until
-cycle s + 259. The high time saturates at 0xFFFF00 and the pre-counters at 255
-pulses per sweep. ``mask_request`` is raised at the end of a sweep in which the
-staged and active masks differ, and the copy step of the commit sequence clears
-it. A local reset of the monitor keeps the active and staged masks, and clears
-the request, the log and its dropped count.
+cycle v and the thresholds and HM_STUCK of cycle v + 2. The high time
+saturates at 0xFFFF00 and the pre-counters at 255 pulses per sweep.
+``mask_request`` is raised at the end of a sweep in which the staged and active
+masks differ, and the copy step of the commit sequence clears it.
+
+Monitor resets
+^^^^^^^^^^^^^^
+
+After a reset of the monitor that ends at cycle s (the first cycle out of
+reset), pulses count from s, the first visit is at s + 1, and the sweep in
+which s falls is sweep 0. A visit at cycle v has no effect if any of the cycles
+v - 1 to v + 2 is a reset cycle, and HM_STATUS reads wait until cycle s + 259.
+The first visit of a readout after a reset is the one in cycles s + 1 to
+s + 256.
+
+After the global reset, flags, counts, last counts and high times start at 0,
+the first visit never counts as a high sweep, and both masks are clear.
+
+A local reset of the monitor clears the sweep pointer (it is reloaded from the
+time base), the sweep counter, the pre-counters, the visit pipeline, an
+outstanding HM_STATUS read and ``mask_request``. It keeps everything that the
+auto-mask rests on, so no staged bit changes because of the reset:
+
+- the hot, dead and stuck flags, and the staged and active auto-masks
+- the last count and the high time of every readout in the rate memory
+- the mask log, its entries and its dropped count
+
+At the first visit of a readout after a local reset, with v its cycle, the
+window count restarts with the pulses of cycles s to v - 1 and the window is
+marked incomplete. The high time is kept unchanged if the readout's level was
+high in every cycle from s to v - 1, and is 0 otherwise. A reset's pulses and a
+lost visit can therefore neither set dead nor clear hot, and a stuck readout
+stays stuck. The staged bit of a masked readout stays set, and the request that
+the reset cleared is raised again at the next sweep end if the staged and
+active masks still differ. If the local reset starts before cycle g + 259,
+with g the first cycle after the global reset, its first visits take the rate
+words as after the global reset.
+
+Upset protection
+^^^^^^^^^^^^^^^^
+
+The sweep pointer, the sweep counter, the pre-counters and level trackers, the
+flags, the staged and active masks, the request and every stage of the visit
+pipeline are triplicated, and a single upset in them is corrected by the vote.
+Each readout has three words in the rate memory, each SEC-DED protected: the
+window count with its incomplete mark, the last count, and the high time. A
+visit corrects a single-bit error and writes the word back corrected. A visit
+that reads an uncorrectable word changes no flag through it, raises no fault
+and logs nothing:
+
+==========  ====================================================================
+Word        Use at a visit that finds it uncorrectable
+==========  ====================================================================
+Count       the count restarts with the visit's pulses and the window is marked incomplete
+Last count  taken as 0
+High time   taken as 0xFFFF sweeps if the readout is stuck and 0 otherwise, then steps as usual
+==========  ====================================================================
+
+An HM_STATUS read of an uncorrectable last count returns its bits as read. The
+first visits after the global reset ignore the words, because the memory is
+not reset.
 
 Watchdog and faults
 ~~~~~~~~~~~~~~~~~~~
@@ -795,12 +968,12 @@ ID   Unit         What a local reset clears
 ===  ===========  =============================================================
 0    COND         Synchronizers, filters, merge and step ring; every tile reads unavailable until it settles
 1    LINK         All 16 receivers and their counters; every tower reads unknown until it settles
-2    HEALTH       Classification, pre-counters, the log and the sweep pointer; the active auto-mask is kept
+2    HEALTH       Sweep pointer, sweep counter, pre-counters, visit pipeline and mask request; the flags, masks, rate memory and mask log are kept (see Monitor resets)
 3    COINC        Delay lines, stretchers and an illegal window control; an open window closes on time, and every tower and tile reads unknown until it settles
 4    SPIKE        Spike queue and tick sequencer; ticks carry NEURAL_HELD until it settles
 5    L1           Membranes and layer-1 control with its tick sequencer; ticks carry NEURAL_HELD until it settles
 6    L2           Membranes and layer-2 control with its tick sequencer; ticks carry NEURAL_HELD until it settles
-7    TRIGGER      Engines, prescale use, busy and the running accept deadtime; the in-flight events and their decision timer are kept and decided DEAD
+7    TRIGGER      Engines, prescale use, busy and the running accept deadtime; the in-flight queue, its decision timer and the record of tick outputs are kept
 8    CFG          The APB slave, the CRC sweep and the scrubber's position, with a pending write-back; the active set, the shadow set, the commit engine and the scrub counts are kept. PREADY stays low
 9    EVT_OUT      The message sequencer; the message queue and the output register are kept, so a cut message is closed and sent again
 10   COUNT        The PPS spacing measurement; every count, the time tag, the flywheel state and the pending mission time are kept. It inhibits no window. Accesses to the counter and engine pages (0x0100 to 0x02FF) complete with PSLVERR during the reset
@@ -839,10 +1012,20 @@ Cause  Name            Raised by
 =====  ==============  =======================================================
 
 The block enters safe mode on WD_LIMIT local resets within one WD_WINDOW period
-(a free-running timer of that many cycles, WD_LIMIT 0 disables this), on a
-CFG_ECC fault or on a CFG_CRC fault. A reset is counted in the period that
-contains the cycle before its first reset cycle, and the count restarts after
-each safe-mode request. SAFE_MODE is logged when safe mode is entered. Safe mode loads the built-in set, which is
+(WD_LIMIT 0 disables this), on a CFG_ECC fault or on a CFG_CRC fault. A reset
+is counted in the period that contains the cycle before its first reset cycle,
+and the count restarts after each safe-mode request.
+
+The periods come from a free-running timer t. It reads 0 in the first cycle
+after the global reset (ELAPSED = 0), and with W(n) the WD_WINDOW that the
+active set holds in cycle n, it steps as t(n + 1) = 0 if t(n) + 1 >= W(n), and
+t(n + 1) = t(n) + 1 otherwise. A period starts in every cycle with t = 0. While
+WD_WINDOW stays at W, periods therefore start at every cycle with ELAPSED mod W
+= 0. A value written into the active set in cycle c is used from cycle c + 1,
+as for WD_TIMEOUT. A new value of at most t(c + 1) + 1 ends the running period
+at cycle c + 1, and the next one starts at c + 2. A larger value lets the
+running period go on to the new length. WD_WINDOW 0 or 1 starts a period in every
+cycle. Local resets, safe mode and commits never restart the timer. SAFE_MODE is logged when safe mode is entered. Safe mode loads the built-in set, which is
 the reset value of every field except the ground overrides, which keep their
 active values. Only a host commit that passes its check leaves safe mode.
 
@@ -957,21 +1140,40 @@ Fault log and mask log
 Offset   Name              Acc   Content
 =======  ================  ====  ========================================================
 0x0500   FAULT_STATUS      RO    [5:0] entries held, [31:16] dropped faults
-0x0504   FAULT_HEAD        RO    Oldest entry: [3:0] unit, [11:8] cause, [31] valid
+0x0504   FAULT_HEAD        RO    Oldest entry: [3:0] unit, [11:8] cause, [30] uncorrectable, [31] valid
 0x0508   FAULT_TIME_LO     RO    Oldest entry time tag [31:0]
 0x050C   FAULT_TIME_HI     RO    Oldest entry time tag [47:32]
 0x0510   FAULT_POP         WO    Any write removes the oldest entry
 0x0514   WD_RESETS         RO    [15:0] local resets issued
+0x0540   UPSET_COUNT[g]    RO    0x0540 + 4g: [15:0] cycles in which a triplicated register of group g disagreed
 0x0600   MASKLOG_STATUS    RO    [5:0] entries held, [31:16] dropped entries
-0x0604   MASKLOG_HEAD      RO    Oldest entry: [7:0] readout, [8] new staged bit, [9] hot, [10] dead, [11] stuck, [31] valid
+0x0604   MASKLOG_HEAD      RO    Oldest entry: [7:0] readout, [8] new staged bit, [9] hot, [10] dead, [11] stuck, [30] uncorrectable, [31] valid
 0x0608   MASKLOG_TIME_LO   RO    Oldest entry time tag [31:0]
 0x060C   MASKLOG_TIME_HI   RO    Oldest entry time tag [47:32]
 0x0610   MASKLOG_POP       WO    Any write removes the oldest entry
 =======  ================  ====  ========================================================
 
 With the fault log empty, FAULT_HEAD, FAULT_TIME_LO and FAULT_TIME_HI read zero.
+
+Group g of UPSET_COUNT is watched unit g for g = 0 to 10, and group 11 is the
+fault manager with its watchdog and the upset counts themselves. An upset in
+one copy of a triplicated register makes the copies disagree until the vote
+refreshes that copy at the end of the cycle, so each corrected upset counts
+one. A disagreement in cycle n is counted in the value read from cycle n + 2
+on, and upsets of one group in one cycle count once. The counts are
+triplicated, wrap at 2^16, are kept through local resets and are cleared by
+the global reset. Corrected memory words are counted apart, in CFG_ECC,
+SHADOW_SCRUB and NN_ECC_COUNT.
 The mask log holds 32 entries and behaves as the fault log, and its head
 registers likewise read zero while it is empty.
+
+Every entry of both logs is stored with SEC-DED check bits over its time tag
+and its other fields, and the head registers read the decoded entry. An entry
+with a single-bit error reads corrected, with bit 30 of its head register
+clear. An entry with an uncorrectable error reads with bit 30 set, and its
+other fields then hold the stored bits without correction. Neither case raises
+a fault or changes a count, and a pop removes the entry as usual. The log
+pointers and levels are triplicated.
 
 Neural weights
 ~~~~~~~~~~~~~~
@@ -1172,7 +1374,7 @@ Requests that meet
 ==============================================  ============================================================
 Case                                            Outcome
 ==============================================  ============================================================
-Shadow access during a host commit              Held with PREADY low until the copy ends, then completed
+Shadow access during a host commit              Held with PREADY low until the copy ends (s + 454 if refused), then completed
 CTRL.COMMIT written during a sequence           Pending; served by the next sequence. Two writes make one commit
 Host commit and mask update in one cycle        One sequence applies both
 Safe-mode request during a sequence             The sequence completes; the safe load is the next sequence

@@ -52,7 +52,8 @@ module tk_coinc #(
     output                                       window_busy_o,
     output [N_TILES+(`TK_LAYERS+2)*N_TOWERS-1:0] spike_in_o,
 
-    output heartbeat_o
+    output heartbeat_o,
+    output tmr_mismatch_o
 );
 
   localparam LAYERS = `TK_LAYERS;
@@ -67,7 +68,7 @@ module tk_coinc #(
 
   // Run the beat stamp, triplicated because the heartbeat follows it
   wire [BEAT_W-1:0] stamp;
-  wire unused_stamp_mismatch;
+  wire stamp_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(BEAT_W)
@@ -77,7 +78,7 @@ module tk_coinc #(
       .load_i    (1'b1),
       .d_i       (stamp + 1'b1),
       .q_o       (stamp),
-      .mismatch_o(unused_stamp_mismatch)
+      .mismatch_o(stamp_mismatch)
   );
 
   // Count the cycles since the last clear or reset, saturating above the longest
@@ -87,7 +88,7 @@ module tk_coinc #(
   wire age_full = &age;
   wire [`TK_DELAY_W-1:0] age_next = (!rst_n || clear) ? {{(`TK_DELAY_W - 1) {1'b0}}, 1'b1} :
       age_full ? age : age + 1'b1;
-  wire unused_age_mismatch;
+  wire age_mismatch;
 
   tk_tmr_reg #(
       .WIDTH      (`TK_DELAY_W),
@@ -98,7 +99,7 @@ module tk_coinc #(
       .load_i    (1'b1),
       .d_i       (age_next),
       .q_o       (age),
-      .mismatch_o(unused_age_mismatch)
+      .mismatch_o(age_mismatch)
   );
 
   // Delay each tile hit with its unavailable flag
@@ -278,23 +279,25 @@ module tk_coinc #(
   // window survives it
   wire in_reset = local_rst_i | settle_i;
   wire window_legal;
+  wire window_mismatch;
 
   tk_trig_window u_window (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .local_rst_i  (local_rst_i),
-      .open_rise_i  (open_rise),
-      .cond_i       (cond),
-      .flywheel_i   (flywheel_i),
-      .unknown_i    (in_reset),
-      .inhibit_i    (commit_inhibit_i | unit_inhibit_i | in_reset),
-      .timebase_i   (timebase_i),
-      .cfg_window_i (cfg_window_i),
-      .evt_valid_o  (evt_valid_o),
-      .evt_t0_o     (evt_t0_o),
-      .evt_summary_o(evt_summary_o),
-      .window_busy_o(window_busy_o),
-      .state_legal_o(window_legal)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .local_rst_i   (local_rst_i),
+      .open_rise_i   (open_rise),
+      .cond_i        (cond),
+      .flywheel_i    (flywheel_i),
+      .unknown_i     (in_reset),
+      .inhibit_i     (commit_inhibit_i | unit_inhibit_i | in_reset),
+      .timebase_i    (timebase_i),
+      .cfg_window_i  (cfg_window_i),
+      .evt_valid_o   (evt_valid_o),
+      .evt_t0_o      (evt_t0_o),
+      .evt_summary_o (evt_summary_o),
+      .window_busy_o (window_busy_o),
+      .state_legal_o (window_legal),
+      .tmr_mismatch_o(window_mismatch)
   );
 
   // Beat every 16 stamp steps while the window control is legal
@@ -309,5 +312,6 @@ module tk_coinc #(
   end
 
   assign heartbeat_o = heartbeat_reg;
+  assign tmr_mismatch_o = stamp_mismatch | age_mismatch | window_mismatch;
 
 endmodule
