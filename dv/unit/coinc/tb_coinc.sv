@@ -597,6 +597,7 @@ module tb_coinc;
     if (upset_due) inject_upset();
     #1;
     ref_cycle();
+    if (test_name == "coinc_upset") check_mismatch();
     if (cycle % 50000 == 0)
       $display(
           "%s: cycle %0d, %0d events, %0d checks, %0d errors",

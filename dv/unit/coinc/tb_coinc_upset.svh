@@ -23,6 +23,7 @@
   int    upset_copy;
   int    upsets_done                [UPSET_KINDS];
   int    upsets_seen                [UPSET_KINDS];
+  bit    mismatch_due;
   event  upset_event;
 
   // Flip the chosen flop of one tower delay
@@ -142,15 +143,25 @@
       UPSET_AGE: begin
         upset_bit = rnd() % DW;
         flip_copy();
+        mismatch_due = 1'b1;
       end
       default: begin
         upset_bit = rnd() % BEAT_W;
         flip_copy();
+        mismatch_due = 1'b1;
       end
     endcase
     if (upset_kind < UPSET_AGE) ->upset_event;
     upsets_done[upset_kind]++;
     if (seen) upsets_seen[upset_kind]++;
+  endtask
+
+  // Expect the mismatch output in the cycle of a copy upset only, before the vote repairs it
+  task automatic check_mismatch();
+    checks++;
+    if (tmr_mismatch !== mismatch_due)
+      mismatch($sformatf("tmr_mismatch %b, expected %b", tmr_mismatch, mismatch_due));
+    mismatch_due = 1'b0;
   endtask
 
   // Random traffic with one upset at a time. The bound checkers compare the
