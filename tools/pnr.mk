@@ -48,6 +48,19 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@grep -A 30 "^Log .*Elapsed" $(PNR_DIR)/$*/flow.log | grep "^Total" || true
 	@$(MAKE) --no-print-directory pnr-reports-$*
 
+# Synthesize every unit alone at full size and print its cell count, which
+# decides whether syn/units.mk lays it out at full or at proof size
+.PHONY: unit-sizes
+
+unit-sizes:
+	@for unit in $(PNR_UNITS); do \
+		mkdir -p $(PNR_DIR)/sizes/$$unit; \
+		PNR_CORES=$(PNR_CORES) $(GATESYN) tools/unit_synth.tcl $(PNR_DIR)/sizes/$$unit $$unit syn/tk_top.sdc \
+			$(IHP_TECH_LEF) $(RTL_F) "" "" $(IHP_SLOW_LIB) $(SRAM_SLOW_LIBS) > $(PNR_DIR)/sizes/$$unit.log 2>&1 \
+			|| { tail -n 20 $(PNR_DIR)/sizes/$$unit.log; echo "unit-sizes: synthesis of $$unit failed"; exit 1; }; \
+		grep "^unit_synth: $$unit has" $(PNR_DIR)/sizes/$$unit.log || { echo "unit-sizes: no cell count for $$unit"; exit 1; }; \
+	done
+
 # Write the sign-off figures of a routed unit
 $(addprefix pnr-reports-,$(PNR_UNITS)): pnr-reports-%:
 	@echo "pnr: sign-off figures of $*"
