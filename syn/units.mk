@@ -3,10 +3,10 @@
 PNR_UNITS := tk_input_cond tk_link_rx tk_health_mon tk_coinc tk_spike_enc tk_neuron_l1 \
 	tk_neuron_l2 tk_trigger tk_counters tk_cfg tk_fault_mgr tk_evt_out
 
-# Build each unit at the proof size, but the health monitor at full size. At the
-# proof size its rate memory is small enough for flip-flops, and only the full
-# size places the two-port macros.
-pnr_defines = $(if $(filter tk_health_mon,$(1)),,TK_PROOF)
+# Build each unit at full size if its full-size netlist is under 40,000 cells,
+# and the others at the proof size
+PNR_PROOF_UNITS := tk_coinc tk_neuron_l1 tk_cfg
+pnr_defines = $(if $(filter $(PNR_PROOF_UNITS),$(1)),TK_PROOF,)
 
 # Macros that the layouts must hold between them
 PNR_MACROS := RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
