@@ -13,7 +13,8 @@ module tk_fifo #(
     input pop_i,
     output [WIDTH-1:0] pop_data_o,
     output empty_o,
-    output [$clog2(DEPTH+1)-1:0] level_o
+    output [$clog2(DEPTH+1)-1:0] level_o,
+    output mismatch_o
 );
 
   localparam PTR_W = $clog2(DEPTH);
@@ -58,9 +59,7 @@ module tk_fifo #(
   // Hold pointers and level in plain or triplicated registers
   generate
     if (TMR_PTRS != 0) begin : g_tmr
-      // Leave the mismatch flags open because the vote alone repairs the pointers
-      (* unused *)
-      wire [2:0] unused_mismatch;
+      wire [2:0] mismatch;
 
       tk_tmr_reg #(
           .WIDTH(PTR_W)
@@ -70,7 +69,7 @@ module tk_fifo #(
           .load_i    (do_push),
           .d_i       (wr_ptr_next),
           .q_o       (wr_ptr),
-          .mismatch_o(unused_mismatch[0])
+          .mismatch_o(mismatch[0])
       );
 
       tk_tmr_reg #(
@@ -81,7 +80,7 @@ module tk_fifo #(
           .load_i    (do_pop),
           .d_i       (rd_ptr_next),
           .q_o       (rd_ptr),
-          .mismatch_o(unused_mismatch[1])
+          .mismatch_o(mismatch[1])
       );
 
       tk_tmr_reg #(
@@ -92,8 +91,10 @@ module tk_fifo #(
           .load_i    (do_push ^ do_pop),
           .d_i       (level_next),
           .q_o       (level),
-          .mismatch_o(unused_mismatch[2])
+          .mismatch_o(mismatch[2])
       );
+
+      assign mismatch_o = |mismatch;
     end else begin : g_plain
       reg [  PTR_W-1:0] wr_ptr_reg;
       reg [  PTR_W-1:0] rd_ptr_reg;
@@ -118,6 +119,7 @@ module tk_fifo #(
       assign wr_ptr = wr_ptr_reg;
       assign rd_ptr = rd_ptr_reg;
       assign level  = level_reg;
+      assign mismatch_o = 1'b0;
     end
   endgenerate
 

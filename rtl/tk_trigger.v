@@ -120,6 +120,8 @@ module tk_trigger #(
   );
 
   // Queue the events in flight
+  wire flight_ptr_mismatch;
+
   tk_fifo #(
       .WIDTH   (CODE_W),
       .DEPTH   (FLIGHT_DEPTH),
@@ -133,7 +135,8 @@ module tk_trigger #(
       .pop_i      (pop),
       .pop_data_o (flight_head),
       .empty_o    (flight_empty),
-      .level_o    (flight_level)
+      .level_o    (flight_level),
+      .mismatch_o (flight_ptr_mismatch)
   );
 
   // Register the head word, still coded, so an upset here is corrected too
@@ -432,7 +435,8 @@ module tk_trigger #(
   assign heartbeat_o = beat;
   assign tmr_mismatch_o = push_mismatch | head_mismatch | head_t0_mismatch | timebase_mismatch |
       s1_mismatch | s1_data_mismatch | ring_mismatch | s2_mismatch | s2_data_mismatch |
-      deadtime_mismatch | engines_mismatch | flight_fault_mismatch | beat_mismatch;
+      deadtime_mismatch | engines_mismatch | flight_fault_mismatch | beat_mismatch |
+      flight_ptr_mismatch;
 
   // Leave the queue level and the error flags to the bound checker
   wire unused_status = ^{

@@ -34,6 +34,8 @@ module tk_fifo_lane #(
   integer dropped;
   reg upsets_on;
 
+  wire mismatch;
+
   tk_fifo #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH),
@@ -47,7 +49,8 @@ module tk_fifo_lane #(
       .pop_i      (pop_i),
       .pop_data_o (pop_data_o),
       .empty_o    (empty_o),
-      .level_o    (level_o)
+      .level_o    (level_o),
+      .mismatch_o (mismatch)
   );
 
   // Upset the pointer and level copies from outside, at most one bit a cycle
@@ -111,8 +114,23 @@ module tk_fifo_lane #(
         end
       end
 
+      // Count the cycles in which the copies disagree, one for each upset
+      integer mismatches = 0;
+
+      always @(posedge clk) begin
+        if (mismatch) mismatches = mismatches + 1;
+      end
+
       always @(negedge upsets_on) begin
         $display("  D%0d W%0d: %0d pointer and level upsets injected", DEPTH, WIDTH, upsets);
+        if (mismatches != upsets) begin
+          fail($sformatf("D%0d W%0d: %0d mismatch cycles for %0d upsets", DEPTH, WIDTH,
+                         mismatches, upsets));
+        end
+      end
+    end else begin : g_no_upset
+      always @(posedge clk) begin
+        if (mismatch) fail($sformatf("D%0d: mismatch flag on plain pointers", DEPTH));
       end
     end
   endgenerate
