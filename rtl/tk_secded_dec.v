@@ -18,16 +18,19 @@ module tk_secded_dec #(
   // Return the Hamming position of data bit index, skipping powers of two
   function [31:0] data_position(input integer index);
     reg [31:0] position;
-    integer count;
+    reg [31:0] power;
     begin
       data_position = 32'd0;
-      count = 0;
-      for (position = 32'd3; position < 32'd256; position = position + 32'd1) begin
-        if ((position & (position - 32'd1)) != 32'd0) begin
-          if (count == index) begin
-            data_position = position;
-          end
-          count = count + 1;
+      if (index >= 0 && index < 256) begin
+        // Step past one power of two for every one at or below the position
+        position = $unsigned(index + 3);
+        for (power = 32'd4; power <= position; power = power << 1) begin
+          position = position + 32'd1;
+        end
+
+        // Keep positions below 256
+        if (position < 32'd256) begin
+          data_position = position;
         end
       end
     end

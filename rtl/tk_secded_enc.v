@@ -15,16 +15,19 @@ module tk_secded_enc #(
   // Return the Hamming position of data bit index, skipping powers of two
   function [31:0] data_position(input integer index);
     reg [31:0] position;
-    integer count;
+    reg [31:0] power;
     begin
       data_position = 32'd0;
-      count = 0;
-      for (position = 32'd3; position < 32'd256; position = position + 32'd1) begin
-        if ((position & (position - 32'd1)) != 32'd0) begin
-          if (count == index) begin
-            data_position = position;
-          end
-          count = count + 1;
+      if (index >= 0 && index < 256) begin
+        // Step past one power of two for every one at or below the position
+        position = $unsigned(index + 3);
+        for (power = 32'd4; power <= position; power = power << 1) begin
+          position = position + 32'd1;
+        end
+
+        // Keep positions below 256
+        if (position < 32'd256) begin
+          data_position = position;
         end
       end
     end
@@ -45,13 +48,15 @@ module tk_secded_enc #(
   function [DATA_W-1:0] parity_mask(input integer ham_w);
     integer index;
     integer check_index;
+    reg [31:0] position;
     reg [31:0] weight;
     begin
       parity_mask = {DATA_W{1'b0}};
       for (index = 0; index < DATA_W; index = index + 1) begin
-        weight = 32'd1;
+        position = data_position(index);
+        weight   = 32'd1;
         for (check_index = 0; check_index < ham_w; check_index = check_index + 1) begin
-          weight = weight + ((data_position(index) >> check_index) & 32'd1);
+          weight = weight + ((position >> check_index) & 32'd1);
         end
         parity_mask[index] = weight[0];
       end
