@@ -36,9 +36,12 @@ LEAF_RAM_1R1W_FILES := rtl/tk_ram_1r1w.v $(LEAF_MODELS_2P) $(LEAF_DIR)/tk_ram_1r
 	$(LEAF_DIR)/tk_ram_1r1w_tb.sv
 LEAF_RAM_1R1W_CHECKERS := dv/checkers/tk_ram_1r1w_chk.sv
 
+# Last commit with the original SEC-DED mask functions, kept as the reference
+LEAF_SECDED_REF := ac3d9c02604c2bc0dc669ac7a59ffaa16dd73bfc
+
 LEAF_VERILATOR_TESTS := leaf_sync leaf_tmr leaf_secded leaf_fifo leaf_ram_sp leaf_ram_1r1w
 LEAF_ICARUS_TESTS := leaf_sync_iv leaf_tmr_iv leaf_secded_iv leaf_fifo_iv leaf_ram_sp_iv leaf_ram_1r1w_iv
-LEAF_TESTS := $(LEAF_VERILATOR_TESTS) $(LEAF_ICARUS_TESTS) leaf_fifo_chk leaf_tmr_keep
+LEAF_TESTS := $(LEAF_VERILATOR_TESTS) $(LEAF_ICARUS_TESTS) leaf_fifo_chk leaf_tmr_keep leaf_secded_masks
 
 TESTS += $(LEAF_TESTS)
 
@@ -162,3 +165,23 @@ test-leaf_tmr_keep:
 		--expect u_wr_ptr:3 --expect u_rd_ptr:3 --expect u_level:4 || \
 	{ echo "FAIL $(LEAF_NAME): the FIFO pointer triplets lost copies"; exit 1; }
 	@echo "PASS $(LEAF_NAME)"
+
+# Compare the SEC-DED masks with those of the reference commit, renamed so that both elaborate
+test-leaf_secded_masks: LEAF_NAME = leaf_secded_masks
+test-leaf_secded_masks: LEAF_TOP = tk_secded_mask_tb
+test-leaf_secded_masks: LEAF_FILES = rtl/tk_secded_enc.v rtl/tk_secded_dec.v \
+	$(LEAF_OUT)/tk_secded_enc_ref.v $(LEAF_OUT)/tk_secded_dec_ref.v \
+	$(LEAF_DIR)/tk_secded_mask_pair.sv $(LEAF_DIR)/tk_secded_mask_tb.sv
+test-leaf_secded_masks: LEAF_RUN = vvp -n $(LEAF_OUT)/sim.vvp +name=$(LEAF_NAME)
+test-leaf_secded_masks:
+	@mkdir -p $(LEAF_OUT)
+	@echo "$(LEAF_NAME): taking the reference encoder and decoder from commit $(LEAF_SECDED_REF)"
+	@for unit in enc dec; do \
+		git show $(LEAF_SECDED_REF):rtl/tk_secded_$$unit.v > $(LEAF_OUT)/ref_$$unit.v && \
+		sed 's/^module tk_secded_'$$unit' /module tk_secded_'$$unit'_ref /' $(LEAF_OUT)/ref_$$unit.v \
+			> $(LEAF_OUT)/tk_secded_$${unit}_ref.v && \
+		grep -q '^module tk_secded_'$$unit'_ref ' $(LEAF_OUT)/tk_secded_$${unit}_ref.v || \
+		{ echo "FAIL $(LEAF_NAME): no reference tk_secded_$$unit at commit $(LEAF_SECDED_REF)"; exit 1; }; \
+	done
+	$(leaf_icarus)
+	$(leaf_simulate)
