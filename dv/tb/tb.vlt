@@ -6,3 +6,7 @@ public_flat_rw -module "tk_tmr_reg" -var "copy0_reg" @(negedge clk)
 public_flat_rw -module "tk_tmr_reg" -var "copy1_reg" @(negedge clk)
 public_flat_rw -module "tk_tmr_reg" -var "copy2_reg" @(negedge clk)
 public_flat_rw -module "RM_IHPSG13_*" -var "mem"
+// Flop arrays of the RAM and FIFO wrappers, for upsets by name pattern
+public_flat_rw -module "tk_ram_1r1w" -var "mem"
+public_flat_rw -module "tk_ram_sp" -var "mem"
+public_flat_rw -module "tk_fifo" -var "mem"

@@ -70,17 +70,23 @@ module tb;
   `define TB_UPSET_FLIP $tb_upset_flip
   `define TB_WALL $tb_wall_seconds
   `define TB_CFG_FORCE $tb_cfg_force
+  `define TB_UPSET_MATCH $tb_upset_match
+  `define TB_UPSET_NAMED $tb_upset_named
 `else
   import "DPI-C" function int tb_mem_clear();
   import "DPI-C" function void tb_upset_seed(input int seed, input int used_words);
   import "DPI-C" function int tb_upset_flip(input int kind);
   import "DPI-C" function real tb_wall_seconds();
   import "DPI-C" function int tb_cfg_force(input int index, input int value);
+  import "DPI-C" function int tb_upset_match(input string pattern, input int seed);
+  import "DPI-C" function int tb_upset_named(input string pattern);
   `define TB_MEM_CLEAR tb_mem_clear
   `define TB_UPSET_SEED tb_upset_seed
   `define TB_UPSET_FLIP tb_upset_flip
   `define TB_WALL tb_wall_seconds
   `define TB_CFG_FORCE tb_cfg_force
+  `define TB_UPSET_MATCH tb_upset_match
+  `define TB_UPSET_NAMED tb_upset_named
 `endif
 
   // Run state
@@ -146,6 +152,21 @@ module tb;
   integer plus_upset_every;
   integer plus_upset_kind;
   integer plus_upset_seed;
+  string named_pattern;
+  string named_once;
+  reg named_on;
+  reg named_once_due;
+  integer named_every;
+  integer named_next;
+  integer named_copies;
+  integer named_words;
+  integer apb_bound;
+  integer mismatch_ticket;
+  integer mismatch_lsb;
+  integer mismatch_width;
+  integer mismatch_copies;
+  reg mismatch_marked;
+  reg [31:0] mismatch_start;
   reg force_due;
   integer force_hold;
   integer force_word;
@@ -354,6 +375,21 @@ module tb;
           upset_next = now;
           $display("[%0d] upsets of kind %0s every %0d cycles", now, extra, a);
         end
+      end else if (kind == "upset_named" || kind == "upset_at") begin
+        upset_named_command(now);
+      end else if (kind == "apb_bound") begin
+        items = $sscanf(timed_line, "%s %d %s %d", word, c, kind, a);
+        if (items != 4 || a < 0) tb_fail($sformatf("stimulus line %0d: bad apb_bound", stim_line_number));
+        apb_bound = a;
+      end else if (kind == "mismatch_mark" || kind == "mismatch_check") begin
+        items = $sscanf(timed_line, "%s %d %s %h %d %d", word, c, kind, h[0], a, b);
+        if (items != 6 || a < 0 || b < 1 || a + b > 32 || mismatch_ticket >= 0 ||
+            (kind == "mismatch_check") != mismatch_marked) begin
+          tb_fail($sformatf("stimulus line %0d: bad %0s", stim_line_number, kind));
+        end
+        mismatch_ticket = apb_push(1'b0, h[0][15:0], 32'h0, 32'h0, APB_RAW, now);
+        mismatch_lsb = a;
+        mismatch_width = b;
       end else if (kind == "hb" || kind == "stuck") begin
         wd_apply_timed(now);
       end else begin
@@ -540,6 +576,109 @@ module tb;
       apb_state = APB_IDLE;
     end
   end
+
+  // Parse an upset by name pattern and check that the pattern matches
+  task upset_named_command(input integer now);
+    integer items;
+    integer c;
+    integer a;
+    integer b;
+    reg [8*64-1:0] word;
+    reg [8*64-1:0] kind;
+    reg [8*512-1:0] text;
+    string pattern;
+    begin
+      text = 0;
+      a = 0;
+      b = 0;
+      // Scan each form on its own, because Verilator returns -1 when the line
+      // ends before the format does
+      if (kind == "upset_at") items = $sscanf(timed_line, "%s %d %s %s %d", word, c, kind, text, a);
+      else items = $sscanf(timed_line, "%s %d %s %s %d %d", word, c, kind, text, a, b);
+      pattern = $sformatf("%0s", text);
+      if (kind == "upset_named" && pattern == "off") begin
+        named_on = 1'b0;
+      end else if ((kind == "upset_named" && (items != 6 || a <= 0)) ||
+                   (kind == "upset_at" && (items != 5 || named_once_due))) begin
+        tb_fail($sformatf("stimulus line %0d: bad %0s command", stim_line_number, kind));
+      end else if (`TB_UPSET_MATCH(pattern, kind == "upset_at" ? a : b) == 0) begin
+        tb_fail($sformatf("a part of upset pattern %0s matches no triplet or memory word", pattern));
+      end else if (kind == "upset_at") begin
+        named_once = pattern;
+        named_once_due = 1'b1;
+      end else begin
+        named_pattern = pattern;
+        named_on = 1'b1;
+        named_every = a;
+        named_next = now;
+        $display("[%0d] upsets by pattern %0s every %0d cycles", now, pattern, a);
+      end
+    end
+  endtask
+
+  // Flip one target of a pattern and count what it hit
+  task upset_named_flip(input string pattern);
+    integer hit;
+    begin
+      hit = `TB_UPSET_NAMED(pattern);
+      if (hit < 0) tb_fail($sformatf("upset pattern %0s has no target", pattern));
+      if (hit == 0) named_copies = named_copies + 1;
+      else named_words = named_words + 1;
+      upset_done = upset_done + 1;
+    end
+  endtask
+
+  // Pattern upsets, the PREADY bound and the mismatch count reads
+  always @(negedge clk) begin
+    if (!timed_go || end_reached) begin
+      named_on = 1'b0;
+      named_once_due = 1'b0;
+    end
+    if (named_once_due) begin
+      named_once_due = 1'b0;
+      upset_named_flip(named_once);
+    end
+    if (named_on && cyc >= named_next) begin
+      named_next = named_next + named_every;
+      upset_named_flip(named_pattern);
+    end
+    if (running && apb_bound > 0 && apb_state == APB_ACCESS && cyc - apb_cur_setup > apb_bound) begin
+      tb_fail($sformatf("access to %h started in cycle %0d has no PREADY after %0d cycles",
+                        apb_cur_addr, apb_cur_setup, apb_bound));
+    end
+    if (mismatch_ticket >= 0 && apb_head > mismatch_ticket) begin
+      mismatch_check_read;
+    end
+  end
+
+  // Compare the growth of a mismatch count with the triplet copies hit meanwhile
+  task mismatch_check_read;
+    reg [31:0] field;
+    reg [31:0] grown;
+    integer slot;
+    begin
+      slot = mismatch_ticket % APB_Q;
+      mismatch_ticket = -1;
+      if (apb_r_err[slot]) tb_fail("mismatch count read completed with PSLVERR");
+      field = (apb_r_data[slot] >> mismatch_lsb) &
+              (mismatch_width == 32 ? 32'hFFFF_FFFF : (32'h1 << mismatch_width) - 1);
+      if (!mismatch_marked) begin
+        mismatch_start = field;
+        mismatch_copies = named_copies;
+        mismatch_marked = 1'b1;
+      end else begin
+        mismatch_marked = 1'b0;
+        grown = (field - mismatch_start) &
+                (mismatch_width == 32 ? 32'hFFFF_FFFF : (32'h1 << mismatch_width) - 1);
+        $display("[%0d] mismatch count grew by %0d over %0d triplet copies hit", cyc, grown,
+                 named_copies - mismatch_copies);
+        if (grown < named_copies - mismatch_copies || (grown != 0) != (named_copies != mismatch_copies)) begin
+          tb_fail($sformatf("mismatch count grew by %0d for %0d triplet copies hit", grown,
+                            named_copies - mismatch_copies));
+        end
+      end
+    end
+  endtask
 
   // Deposit upsets and forced words between clock edges
   always @(negedge clk) begin
@@ -939,6 +1078,13 @@ module tb;
     apb_pri_valid = 1'b0;
     apb_pri_active = 1'b0;
     upset_done = 0;
+    named_on = 1'b0;
+    named_once_due = 1'b0;
+    named_copies = 0;
+    named_words = 0;
+    apb_bound = 0;
+    mismatch_ticket = -1;
+    mismatch_marked = 1'b0;
     force_hold = 0;
     force_due = 1'b0;
     mtime_strobe = 1'b0;

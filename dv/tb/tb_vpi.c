@@ -9,7 +9,7 @@
 #define MAX_TARGETS 65536
 #define NAME_LEN 512
 
-enum { KIND_TMR = 0, KIND_TMR_CFG = 1, KIND_RAM = 2, KIND_RAM_OTHER = 3 };
+enum { KIND_TMR = 0, KIND_TMR_CFG = 1, KIND_RAM = 2, KIND_RAM_OTHER = 3, KIND_ARRAY = 4 };
 
 struct target {
   vpiHandle copy[3];
@@ -18,6 +18,7 @@ struct target {
   int control;
   int width;
   int words;
+  int zero_at_start;
   char name[NAME_LEN];
 };
 
@@ -68,14 +69,20 @@ static int in_control_scope(const char *scope) {
   return 0;
 }
 
-static void add_target(const char *scope, const char *definition) {
+static void add_target(const char *scope, const char *definition, const char *parent) {
   vpiHandle copy0 = child(scope, "copy0_reg");
   vpiHandle mem = NULL;
+  int array = 0;
   struct target *t;
 
-  /* Only the SRAM macro models count as memories, not FIFO or other arrays */
+  /* Only the SRAM macro models count as memories for the upset kinds. The
+     flop arrays of the RAM and FIFO wrappers are reached by name patterns only. */
   if (!definition || strncmp(definition, "RM_IHPSG13_", 11) == 0) {
     mem = child(scope, "mem");
+    array = mem && !definition && parent && strncmp(parent, "tk_", 3) == 0;
+  } else if (strncmp(definition, "tk_", 3) == 0) {
+    mem = child(scope, "mem");
+    array = mem != NULL;
   }
 
   if (!copy0 && !mem) {
@@ -106,6 +113,16 @@ static void add_target(const char *scope, const char *definition) {
     t->words = vpi_get(vpiSize, mem);
     t->width = vpi_get(vpiSize, word);
     t->kind = strstr(scope, "neuron") ? KIND_RAM : KIND_RAM_OTHER;
+    t->zero_at_start = 1;
+    if (array) {
+      /* Icarus sees the flop arrays of generate blocks and always zeroed them */
+      t->kind = KIND_ARRAY;
+#ifdef TB_VPI_SYSTF
+      t->zero_at_start = !definition;
+#else
+      t->zero_at_start = 0;
+#endif
+    }
   }
   target_count++;
 }
@@ -136,9 +153,9 @@ static int seen_before(const char *name) {
   return 0;
 }
 
-static void walk(vpiHandle scope);
+static void walk(vpiHandle scope, const char *parent);
 
-static void walk_children(vpiHandle scope, PLI_INT32 relation) {
+static void walk_children(vpiHandle scope, PLI_INT32 relation, const char *parent) {
   vpiHandle iter = vpi_iterate(relation, scope);
   vpiHandle sub;
 
@@ -146,14 +163,14 @@ static void walk_children(vpiHandle scope, PLI_INT32 relation) {
     return;
   }
   while ((sub = vpi_scan(iter)) != NULL) {
-    walk(sub);
+    walk(sub, parent);
   }
 }
 
 /* Walk the instance tree and keep every triplet and macro array. Simulators
    differ in which of the two relations holds generate blocks and modules, so
    follow both and visit each scope once. */
-static void walk(vpiHandle scope) {
+static void walk(vpiHandle scope, const char *parent) {
   const char *name = vpi_get_str(vpiFullName, scope);
   const char *definition;
   char copy[NAME_LEN];
@@ -182,17 +199,24 @@ static void walk(vpiHandle scope) {
   if (seen_before(copy)) {
     return;
   }
-  add_target(copy, definition ? kind : NULL);
-  walk_children(scope, vpiInternalScope);
-  walk_children(scope, vpiModule);
+  add_target(copy, definition ? kind : NULL, parent);
+
+  /* Generate blocks pass on the definition of the module that holds them */
+  if (!definition) {
+    snprintf(kind, sizeof kind, "%s", parent ? parent : "");
+  }
+  walk_children(scope, vpiInternalScope, kind);
+  walk_children(scope, vpiModule, kind);
 }
 
 static void scan_design(void) {
   vpiHandle iter;
   vpiHandle top;
-  int counts[4] = {0, 0, 0, 0};
+  int counts[5] = {0, 0, 0, 0, 0};
   int control = 0;
+  int list = 0;
   int i;
+  s_vpi_vlog_info info;
 
   if (scanned) {
     return;
@@ -202,7 +226,7 @@ static void scan_design(void) {
   iter = vpi_iterate(vpiModule, NULL);
   if (iter) {
     while ((top = vpi_scan(iter)) != NULL) {
-      walk(top);
+      walk(top, NULL);
     }
   }
   for (i = 0; i < target_count; i++) {
@@ -213,6 +237,21 @@ static void scan_design(void) {
              "%d weight macros, %d other macros, %d control triplets\n",
              counts[KIND_TMR], counts[KIND_TMR_CFG], counts[KIND_RAM], counts[KIND_RAM_OTHER],
              control);
+  vpi_printf("upset scan: %d flop arrays\n", counts[KIND_ARRAY]);
+
+  /* List every target for +upset_list, to help write name patterns */
+  if (vpi_get_vlog_info(&info)) {
+    for (i = 0; i < info.argc; i++) {
+      if (info.argv[i] && strcmp(info.argv[i], "+upset_list") == 0) {
+        list = 1;
+      }
+    }
+  }
+  for (i = 0; list && i < target_count; i++) {
+    vpi_printf("upset target %s %s %d x %d\n", targets[i].name,
+               targets[i].mem ? (targets[i].kind == KIND_ARRAY ? "array" : "macro") : "triplet",
+               targets[i].mem ? targets[i].words : 3, targets[i].width);
+  }
 }
 
 static void put_word(vpiHandle h, int width, const s_vpi_vecval *vec) {
@@ -233,7 +272,7 @@ static int mem_clear(void) {
   scan_design();
   memset(zero, 0, sizeof zero);
   for (i = 0; i < target_count; i++) {
-    if (!targets[i].mem) {
+    if (!targets[i].mem || !targets[i].zero_at_start) {
       continue;
     }
     for (w = 0; w < targets[i].words; w++) {
@@ -242,7 +281,7 @@ static int mem_clear(void) {
         put_word(word, targets[i].width, zero);
       }
     }
-    macros++;
+    macros += targets[i].kind != KIND_ARRAY;
   }
   return macros;
 }
@@ -343,6 +382,188 @@ static int cfg_force(int index, unsigned value) {
   return -1;
 }
 
+/* Match a name against a glob with * and ? */
+static int glob_match(const char *pattern, const char *name) {
+  const char *star = NULL;
+  const char *resume = NULL;
+
+  while (*name) {
+    if (*pattern == '*') {
+      star = pattern++;
+      resume = name;
+    } else if (*pattern == '?' || *pattern == *name) {
+      pattern++;
+      name++;
+    } else if (star) {
+      pattern = star + 1;
+      name = ++resume;
+    } else {
+      return 0;
+    }
+  }
+  while (*pattern == '*') {
+    pattern++;
+  }
+  return *pattern == '\0';
+}
+
+/* Match a name against a comma-separated list of globs */
+static int list_match(const char *patterns, const char *name) {
+  char one[NAME_LEN];
+  const char *start = patterns;
+  const char *comma;
+  size_t length;
+
+  while (*start) {
+    comma = strchr(start, ',');
+    length = comma ? (size_t)(comma - start) : strlen(start);
+    if (length > 0 && length < sizeof one) {
+      memcpy(one, start, length);
+      one[length] = '\0';
+      if (glob_match(one, name)) {
+        return 1;
+      }
+    }
+    if (!comma) {
+      break;
+    }
+    start = comma + 1;
+  }
+  return 0;
+}
+
+/* Targets of the last name pattern, with their own generator */
+static int *named_pool;
+static int named_count;
+static char named_pattern[NAME_LEN];
+static unsigned long long named_state = 1;
+
+static unsigned named_draw(void) {
+  named_state = named_state * 6364136223846793005ULL + 1442695040888963407ULL;
+  return (unsigned)(named_state >> 33);
+}
+
+static void named_select(const char *patterns) {
+  int i;
+
+  scan_design();
+  if (named_pool && strcmp(patterns, named_pattern) == 0) {
+    return;
+  }
+  if (!named_pool) {
+    named_pool = (int *)calloc(MAX_TARGETS, sizeof *named_pool);
+  }
+  named_count = 0;
+  for (i = 0; i < target_count; i++) {
+    if (targets[i].width <= 256 && list_match(patterns, targets[i].name)) {
+      named_pool[named_count++] = i;
+    }
+  }
+  snprintf(named_pattern, sizeof named_pattern, "%s", patterns);
+}
+
+/* Count the targets of each glob of a list, and return 0 if one matches nothing */
+static int every_glob_matches(const char *patterns) {
+  char one[NAME_LEN];
+  const char *start = patterns;
+  const char *comma;
+  size_t length;
+  int all = 1;
+  int count;
+  int i;
+
+  while (*start) {
+    comma = strchr(start, ',');
+    length = comma ? (size_t)(comma - start) : strlen(start);
+    if (length >= sizeof one) {
+      length = sizeof one - 1;
+    }
+    memcpy(one, start, length);
+    one[length] = '\0';
+    count = 0;
+    for (i = 0; i < target_count; i++) {
+      count += targets[i].width <= 256 && glob_match(one, targets[i].name);
+    }
+    vpi_printf("upset pattern part %s: %d targets\n", one, count);
+    all = all && count > 0;
+    if (!comma) {
+      break;
+    }
+    start = comma + 1;
+  }
+  return all;
+}
+
+/* Select the targets of a pattern, seed its generator and report the match.
+   Every glob of the list must match, so a renamed group is never left out. */
+static int upset_match(const char *patterns, int seed) {
+  int triplets = 0;
+  int words = 0;
+  int i;
+
+  named_select(patterns);
+  if (!every_glob_matches(patterns)) {
+    return 0;
+  }
+  named_state = (unsigned long long)(unsigned)seed * 2654435761ULL + 977ULL;
+  for (i = 0; i < named_count; i++) {
+    const struct target *t = &targets[named_pool[i]];
+    if (t->mem) {
+      words += t->kind == KIND_RAM && t->words > ram_used_words ? ram_used_words : t->words;
+    } else {
+      triplets++;
+    }
+  }
+  vpi_printf("upset pattern %s: %d targets, %d triplets and %d memory words\n", patterns,
+             named_count, triplets, words);
+  for (i = 0; i < named_count && i < 8; i++) {
+    vpi_printf("  %s\n", targets[named_pool[i]].name);
+  }
+  if (named_count > 8) {
+    vpi_printf("  and %d more\n", named_count - 8);
+  }
+  return named_count;
+}
+
+/* Flip one bit of one copy or one stored word of a pattern's targets. Returns 0
+   for a triplet copy, 1 for a memory word and -1 when nothing matches. */
+static int upset_named(const char *patterns) {
+  struct target *t;
+  vpiHandle h;
+  s_vpi_value value;
+  s_vpi_vecval vec[8];
+  int index;
+  int bit;
+  int limit;
+
+  named_select(patterns);
+  if (named_count == 0) {
+    return -1;
+  }
+  t = &targets[named_pool[named_draw() % (unsigned)named_count]];
+  if (t->mem) {
+    limit = t->kind == KIND_RAM && t->words > ram_used_words ? ram_used_words : t->words;
+    index = (int)(named_draw() % (unsigned)limit);
+    h = vpi_handle_by_index(t->mem, index);
+  } else {
+    index = (int)(named_draw() % 3u);
+    h = t->copy[index];
+  }
+  if (!h) {
+    return -1;
+  }
+  bit = (int)(named_draw() % (unsigned)t->width);
+  value.format = vpiVectorVal;
+  vpi_get_value(h, &value);
+  memcpy(vec, value.value.vector, (size_t)((t->width + 31) / 32) * sizeof vec[0]);
+  vec[bit / 32].aval ^= 1u << (bit % 32);
+  put_word(h, t->width, vec);
+  upset_count++;
+  vpi_printf("upset %d: %s %s[%d] bit %d\n", upset_count, t->name, t->mem ? "mem" : "copy", index,
+             bit);
+  return t->mem ? 1 : 0;
+}
+
 static double wall_seconds(void) {
   struct timespec now;
   clock_gettime(CLOCK_MONOTONIC, &now);
@@ -365,6 +586,10 @@ void tb_upset_seed(int seed, int used_words) {
 int tb_upset_flip(int kind) { return upset_flip(kind); }
 
 int tb_cfg_force(int index, int value) { return cfg_force(index, (unsigned)value); }
+
+int tb_upset_match(const char *pattern, int seed) { return upset_match(pattern, seed); }
+
+int tb_upset_named(const char *pattern) { return upset_named(pattern); }
 
 double tb_wall_seconds(void) { return wall_seconds(); }
 
@@ -428,6 +653,38 @@ static PLI_INT32 systf_cfg_force(PLI_BYTE8 *data) {
   return 0;
 }
 
+static void arg_string(vpiHandle args, char *text, size_t size) {
+  vpiHandle arg = vpi_scan(args);
+  s_vpi_value value;
+  value.format = vpiStringVal;
+  vpi_get_value(arg, &value);
+  snprintf(text, size, "%s", value.value.str ? value.value.str : "");
+}
+
+static PLI_INT32 systf_upset_match(PLI_BYTE8 *data) {
+  vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
+  vpiHandle args = vpi_iterate(vpiArgument, call);
+  char pattern[NAME_LEN];
+  int seed;
+  (void)data;
+  arg_string(args, pattern, sizeof pattern);
+  seed = arg_int(args);
+  vpi_free_object(args);
+  return_int(upset_match(pattern, seed));
+  return 0;
+}
+
+static PLI_INT32 systf_upset_named(PLI_BYTE8 *data) {
+  vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
+  vpiHandle args = vpi_iterate(vpiArgument, call);
+  char pattern[NAME_LEN];
+  (void)data;
+  arg_string(args, pattern, sizeof pattern);
+  vpi_free_object(args);
+  return_int(upset_named(pattern));
+  return 0;
+}
+
 static PLI_INT32 systf_wall(PLI_BYTE8 *data) {
   vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
   s_vpi_value value;
@@ -459,6 +716,8 @@ static void register_all(void) {
   register_one("$tb_upset_seed", systf_upset_seed, vpiSysTask, 0);
   register_one("$tb_upset_flip", systf_upset_flip, vpiSysFunc, vpiIntFunc);
   register_one("$tb_cfg_force", systf_cfg_force, vpiSysFunc, vpiIntFunc);
+  register_one("$tb_upset_match", systf_upset_match, vpiSysFunc, vpiIntFunc);
+  register_one("$tb_upset_named", systf_upset_named, vpiSysFunc, vpiIntFunc);
   register_one("$tb_wall_seconds", systf_wall, vpiSysFunc, vpiRealFunc);
 }
 

@@ -204,6 +204,24 @@ class Stim:
     def upset_off(self, cycle):
         self._at(cycle, "upset off")
 
+    def upset_named(self, cycle, pattern, every, seed):
+        self._at(cycle, "upset_named %s %d %d" % (pattern, every, seed))
+
+    def upset_named_off(self, cycle):
+        self._at(cycle, "upset_named off")
+
+    def upset_at(self, cycle, pattern, seed):
+        self._at(cycle, "upset_at %s %d" % (pattern, seed))
+
+    def apb_bound(self, cycle, limit):
+        self._at(cycle, "apb_bound %d" % limit)
+
+    def mismatch_mark(self, cycle, addr, lsb, width):
+        self._at(cycle, "mismatch_mark %04X %d %d" % (addr, lsb, width))
+
+    def mismatch_check(self, cycle, addr, lsb, width):
+        self._at(cycle, "mismatch_check %04X %d %d" % (addr, lsb, width))
+
     # Watchdog stimulus
     def heartbeat(self, cycle, unit, level):
         self.heartbeats.append((cycle, unit, level))
