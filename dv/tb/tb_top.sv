@@ -591,6 +591,9 @@ module tb;
       text = 0;
       a = 0;
       b = 0;
+      kind = 0;
+      items = $sscanf(timed_line, "%s %d %s", word, c, kind);
+
       // Scan each form on its own, because Verilator returns -1 when the line
       // ends before the format does
       if (kind == "upset_at") items = $sscanf(timed_line, "%s %d %s %s %d", word, c, kind, text, a);

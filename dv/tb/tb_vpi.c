@@ -501,11 +501,16 @@ static int upset_match(const char *patterns, int seed) {
   int words = 0;
   int i;
 
+  /* Report a pattern once, as single upsets repeat it many times */
+  named_state = (unsigned long long)(unsigned)seed * 2654435761ULL + 977ULL;
+  if (named_pool && strcmp(patterns, named_pattern) == 0) {
+    return named_count;
+  }
   named_select(patterns);
   if (!every_glob_matches(patterns)) {
+    named_count = 0;
     return 0;
   }
-  named_state = (unsigned long long)(unsigned)seed * 2654435761ULL + 977ULL;
   for (i = 0; i < named_count; i++) {
     const struct target *t = &targets[named_pool[i]];
     if (t->mem) {
