@@ -152,3 +152,15 @@ test-tb_acceptance_1k: $(BUILD)/model/acceptance_1k.stim
 	@$(call tb_run,tb_acceptance_1k,acceptance_1k,)
 
 .PHONY: $(addprefix test-tb_,$(TB_COMMIT_CASES)) test-tb_acceptance_1k
+
+# Single upsets into the hardened groups by name pattern
+TB_UPSET_CASES := upset_apb upset_weight_port upset_cfg_copy upset_sequencers upset_flags \
+	upset_tower_delay upset_logs upset_health
+
+TESTS += $(addprefix tb_,$(TB_UPSET_CASES))
+PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_UPSET_CASES)))
+
+$(addprefix test-tb_,$(TB_UPSET_CASES)): test-tb_%: $(BUILD)/model/%.stim
+	@$(call tb_run,tb_$*,$*,)
+
+.PHONY: $(addprefix test-tb_,$(TB_UPSET_CASES))

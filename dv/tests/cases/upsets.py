@@ -1,0 +1,316 @@
+# Single upsets into the hardened registers and memories
+
+from tkmodel import casekit
+from tkmodel import config as C
+from tkmodel import watchdog as W
+
+# Name patterns of the upset groups. Each group takes its unit's scope and the
+# registers that the hardening names, and every glob must match at least one
+# triplet or memory array.
+GROUPS = {
+    "apb": ["*.u_cfg.u_apb.*", "*.u_cfg.u_apb.*state*", "*.u_cfg.*valid*"],
+    "weight_port": ["*.u_neuron_l1.u_port.*", "*.u_neuron_l2.u_port.*", "*.u_neuron_l1.*scrub*", "*.u_neuron_l2.*scrub*"],
+    "cfg_copy": ["*.u_cfg.u_commit.*", "*.u_cfg.u_active.u_rb_word", "*.u_cfg.*decode*", "*.u_cfg.*load*"],
+    "sequencers": ["*.u_spike_enc.*phase*", "*.u_neuron_l1.*phase*", "*.u_neuron_l2.*phase*", "*.u_health_mon.*sweep*"],
+    "flags": ["*.u_trigger.*uncorr*", "*.u_neuron_l1.*flag*", "*.u_neuron_l2.*flag*"],
+    "tower_delay": ["*.u_coinc.g_tower*"],
+    "logs": ["*.u_fault_mgr.u_log*", "*.u_health_mon.u_log*"],
+    "health": ["*.u_health_mon.*", "*.u_health_mon.u_rate_ram.*", "*.u_health_mon.*hot*", "*.u_health_mon.*pre*"],
+}
+
+# Unit scopes of every group, for the long upset runs
+SCOPES = [
+    "*.u_cfg.u_apb.*",
+    "*.u_cfg.u_commit.*",
+    "*.u_neuron_l1.u_port.*",
+    "*.u_neuron_l2.u_port.*",
+    "*.u_spike_enc.*phase*",
+    "*.u_neuron_l1.*phase*",
+    "*.u_neuron_l2.*phase*",
+    "*.u_trigger.*",
+    "*.u_coinc.g_tower*",
+    "*.u_fault_mgr.u_log*",
+    "*.u_health_mon.*",
+]
+
+# Software-visible mismatch counts by group: (address, first bit, width). Empty
+# until the registers are specified, so the cases check no count meanwhile.
+MISMATCH_COUNTS = {}
+
+FAULT_HEAD = C.FAULT_STATUS + 4
+NN_RDATA_LO = C.NN_WADDR + 0x10
+NN_RDATA_HI = C.NN_WADDR + 0x14
+NN_WSTATUS = C.NN_WADDR + 0x18
+HM_FAST = [(C.HM_WINDOW, 16), (C.HM_HOT_ON, 20), (C.HM_HOT_OFF, 10), (C.HM_STUCK, 2048)]
+
+# Longest access without a commit: a weight command within 19 cycles plus the
+# slave's wait states, with room for a health status read
+ACCESS_BOUND = 64
+
+
+def _start(stim, words=(), weights=True):
+    """Weight set, configuration and commit; returns origin and generator."""
+    fields = []
+    if weights:
+        threshold = casekit.load_weight_set(stim)
+        fields = casekit.core_thresholds(threshold)
+    origin = casekit.setup(stim, words=words, fields=fields)
+    stim.apb_bound(origin, ACCESS_BOUND)
+    return origin, casekit.generator(stim)
+
+
+def _stream(stim, group, start, stop, every, seed, single=False):
+    """Upsets into one group from start to stop, with the group's mismatch count where it has one.
+    Single upsets place one command in each cycle, each with its own seed."""
+    count = MISMATCH_COUNTS.get(group)
+    pattern = ",".join(GROUPS[group])
+    if count:
+        stim.mismatch_mark(start - 64, *count)
+    if single:
+        for k, cycle in enumerate(range(start, stop, every)):
+            stim.upset_at(cycle, pattern, seed + k)
+    else:
+        stim.upset_named(start, pattern, every, seed)
+        stim.upset_named_off(stop)
+    if count:
+        stim.mismatch_check(stop + 64, *count)
+
+
+def _no_fault(stim, masks=True):
+    """An empty fault log, no local reset, and no mask log entry."""
+    stim.extra_exp += ["reg %04X 0 FFFF003F" % C.FAULT_STATUS]
+    stim.extra_exp += ["reg %04X 0 80000000" % FAULT_HEAD]
+    if masks:
+        stim.extra_exp += ["reg %04X 0 FFFF003F" % C.MASKLOG_STATUS]
+
+
+def _physics(gen, start, stop, spacing=300):
+    """Gammas and charged particles over every tower; returns the last cycle used."""
+    count = max(1, (stop - start) // spacing)
+    return casekit.mix(gen, start, count, spacing, charged_every=3, jitter=60)
+
+
+def _weight_rows():
+    """Every row of both layers, as (layer, index, row)."""
+    rows = [(0, core, row) for core in range(C.N_CORES) for row in range(64)]
+    rows += [(1, neuron, row) for neuron in range(C.N_OUT) for row in range(C.N_CORES)]
+    return rows
+
+
+def _read_row(stim, cycle, layer, index, row, status=True):
+    """Read one weight row back and compare it with the stored data."""
+    table = stim.weights.l2 if layer else stim.weights.l1
+    data = table.get((index, row), 0)
+    stim.timed_wr(cycle, C.NN_WADDR, row | index << 6 | layer << 10)
+    stim.timed_wr(cycle + 4, C.NN_WCMD, 2)
+    stim.timed_rd(cycle + 8, NN_RDATA_LO, data & 0xFFFFFFFF)
+    stim.timed_rd(cycle + 12, NN_RDATA_HI, data >> 32 & 0xFFFFFF)
+    if status:
+        stim.timed_rd(cycle + 16, NN_WSTATUS, 0, 3)
+
+
+def _read_weights(stim, cycle, spacing=36, status=True):
+    """Full weight read-back; returns the next free cycle."""
+    for layer, index, row in _weight_rows():
+        _read_row(stim, cycle, layer, index, row, status)
+        cycle += spacing
+    return cycle
+
+
+def _read_shadow(stim, cycle, spacing=8):
+    """Every shadow word read back against the model's shadow set; returns the next free cycle."""
+    for addr, value in sorted(stim.shadow.words.items()):
+        stim.timed_rd(cycle, addr, value)
+        cycle += spacing
+    return cycle
+
+
+def _write_row(stim, cycle, layer, index, row):
+    """Write a row again with the data it holds, so the model's weights stay valid."""
+    table = stim.weights.l2 if layer else stim.weights.l1
+    data = table.get((index, row), 0)
+    stim.timed_wr(cycle, C.NN_WADDR, row | index << 6 | layer << 10)
+    stim.timed_wr(cycle + 4, C.NN_WDATA_LO, data & 0xFFFFFFFF)
+    stim.timed_wr(cycle + 8, C.NN_WDATA_HI, data >> 32 & 0xFFFFFF)
+    stim.timed_wr(cycle + 12, C.NN_WCMD, 1)
+
+
+def upset_apb(stim):
+    """APB slave state and shadow read-valid upsets while idle and in mid-access, full read-back."""
+    origin, gen = _start(stim)
+    last = _physics(gen, origin + 200, origin + 6000)
+
+    # Idle bus first, then accesses back to back under the same stream
+    _stream(stim, "apb", origin + 100, origin + 70000, 13, 1701)
+    cycle = _read_shadow(stim, origin + 6200)
+    cycle = _read_weights(stim, cycle + 100)
+    last = max(last, _physics(gen, origin + 6200, cycle))
+    cycle = _read_shadow(stim, cycle + 100, spacing=6)
+    _no_fault(stim)
+    casekit.finish(stim, max(last, cycle + 200))
+
+
+upset_apb.seed = 171
+
+
+def upset_weight_port(stim):
+    """Port and scrub register upsets during host row writes and scrubbing, full read-back."""
+    origin, gen = _start(stim)
+    last = _physics(gen, origin + 200, origin + 4000)
+    _stream(stim, "weight_port", origin + 100, origin + 66000, 7, 1702)
+
+    # Rewrite every row with its data while the neural path is held
+    hold = origin + 4400
+    stim.timed_wr(hold, C.CTRL, 2)
+    cycle = hold + 40
+    for layer, index, row in _weight_rows():
+        _write_row(stim, cycle, layer, index, row)
+        cycle += 24
+    stim.timed_wr(cycle + 40, C.CTRL, 0)
+
+    # Physics with scrubbing, then the read-back
+    last = max(last, _physics(gen, cycle + 300, cycle + 6000))
+    cycle = _read_weights(stim, last + 100)
+    _no_fault(stim)
+    casekit.finish(stim, max(last, cycle + 200))
+
+
+upset_weight_port.seed = 172
+
+
+def upset_cfg_copy(stim):
+    """Upsets at every copy step of a host commit, active set exact by CFG_CRC and decisions."""
+    origin, gen = _start(stim)
+    last = _physics(gen, origin + 200, origin + 3000)
+
+    # New latency, mode and prescale in the shadow set, then the commit
+    write = last + 200
+    stim.timed_wr(write - 12, C.LATENCY, 150)
+    stim.timed_wr(write - 8, C.PRESCALE, 1)
+    stim.timed_wr(write - 4, C.MERGE, stim.shadow.words[C.MERGE] ^ 1 << 8)
+    stim.timed_wr(write, C.CTRL, 1)
+    stim.apb_bound(write - 16, 0)
+    model = casekit.predict(stim)
+    commit = [c for c in model.commits if c.host][0]
+    stim.note("host request %d, drain end %d, flush %d" % (commit.request, commit.drain, commit.flush))
+
+    # One upset at every third step of the copy
+    _stream(stim, "cfg_copy", commit.drain + 1, commit.flush + 1, 3, 1703, single=True)
+    stim.apb_bound(commit.settle_end + 8, ACCESS_BOUND)
+    stim.timed_rd(commit.settle_end + 16, C.CFG_CRC, stim.shadow.crc())
+    last = _physics(gen, commit.settle_end + 300, commit.settle_end + 5000)
+    _no_fault(stim)
+    casekit.finish(stim, last)
+
+
+upset_cfg_copy.seed = 173
+
+
+def upset_sequencers(stim):
+    """Tick sequencer and health sweep upsets while events pass."""
+    origin, gen = _start(stim)
+    _stream(stim, "sequencers", origin + 100, origin + 20000, 17, 1704)
+    last = _physics(gen, origin + 200, origin + 20000, spacing=211)
+    _no_fault(stim)
+    casekit.finish(stim, last)
+
+
+upset_sequencers.seed = 174
+
+
+def upset_flags(stim):
+    """Trigger stage flags and layer 1 and 2 per-tick flags while events pass."""
+    origin, gen = _start(stim)
+    _stream(stim, "flags", origin + 100, origin + 20000, 11, 1705)
+    last = _physics(gen, origin + 200, origin + 20000, spacing=173)
+    _no_fault(stim)
+    casekit.finish(stim, last)
+
+
+upset_flags.seed = 175
+
+
+def upset_tower_delay(stim):
+    """Tower delay upsets during traffic, with delays spread over the towers."""
+    fields = [(C.TOWER + 4 * t, 0, 6, 3 * t) for t in range(C.N_TOWERS)]
+    threshold = casekit.load_weight_set(stim)
+    origin = casekit.setup(stim, fields=fields + casekit.core_thresholds(threshold))
+    stim.apb_bound(origin, ACCESS_BOUND)
+    gen = casekit.generator(stim)
+    _stream(stim, "tower_delay", origin + 100, origin + 20000, 5, 1706)
+    last = _physics(gen, origin + 200, origin + 20000, spacing=157)
+    _no_fault(stim)
+    casekit.finish(stim, last)
+
+
+upset_tower_delay.seed = 176
+
+
+def _force_reset(stim, unit, low_at):
+    """Beat every cycle up to low_at - 1, then stop; returns the reset start."""
+    stim.heartbeat(low_at - 16, unit, "high")
+    stim.heartbeat(low_at, unit, "low")
+    return low_at + W.Watchdog._timeout(stim.active, unit)
+
+
+def upset_logs(stim):
+    """Fault log and mask log entries upset while held, then read back exactly."""
+    words = HM_FAST + [(C.WD_TIMEOUT + 4 * W.COUNT, 512)]
+    origin, gen = _start(stim, words=words, weights=False)
+
+    # Mask log entries from two stuck readouts, covered by busy over the mask updates
+    for readout in (21, 140):
+        gen.stuck(readout, origin + 300)
+    spans = casekit.cover_commits(stim, casekit.mask_updates(stim))
+
+    # Fault log entries from three resets of the counter unit
+    low_at = origin + 2000
+    for k in range(3):
+        start = _force_reset(stim, W.COUNT, low_at)
+        low_at = start + W.SPAN + 400
+    last = casekit.mix(gen, origin + 200, 40, 600, charged_every=3, avoid=spans)
+
+    # Upsets from the last entry to the reads, then every mask log entry read back
+    _stream(stim, "logs", low_at, low_at + 30000, 3, 1707)
+    model = casekit.predict(stim)
+    cycle = casekit.read_mask_log(stim, model, low_at + 30200)
+
+    def post(model):
+        stim.extra_exp += model.watchdog.lines(model)
+
+    stim.post = post
+    casekit.finish(stim, max(last, cycle + 200))
+
+
+upset_logs.seed = 177
+
+
+def upset_health(stim):
+    """Health monitor upsets under dark pulses: no mask change, no log entry, status exact."""
+    origin, gen = _start(stim, words=HM_FAST)
+    _stream(stim, "health", origin + 100, origin + 30000, 5, 1708)
+    gen.dark_pulses(range(C.N_RO), 100e3, origin + 64, origin + 30000)
+    last = _physics(gen, origin + 200, origin + 30000)
+    model = casekit.predict(stim)
+    cycle = origin + 30300
+    for readout in range(0, C.N_RO, 7):
+        read = casekit.quiet_read_cycle(readout, cycle)
+        stim.timed_rd(read, C.HM_STATUS + 4 * readout, casekit.hm_status(model, readout, read))
+        cycle = read + 256
+    _no_fault(stim)
+    casekit.finish(stim, max(last, cycle + 200))
+
+
+upset_health.seed = 178
+
+
+CASES = {
+    "upset_apb": upset_apb,
+    "upset_weight_port": upset_weight_port,
+    "upset_cfg_copy": upset_cfg_copy,
+    "upset_sequencers": upset_sequencers,
+    "upset_flags": upset_flags,
+    "upset_tower_delay": upset_tower_delay,
+    "upset_logs": upset_logs,
+    "upset_health": upset_health,
+}
