@@ -1,26 +1,52 @@
 # Long runs: upsets, acceptance under noise, random family
 
+import importlib.util
+import os
+
 from tkmodel import casekit
 from tkmodel import config as C
 from tkmodel.stim import Stim
 from tkmodel.model import Model
 
 
-def upset_2m(stim):
-    """Two million cycles with an upset every 1000 cycles into triplets and weight words."""
-    threshold = casekit.load_weight_set(stim)
-    origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold))
-    gen = casekit.generator(stim)
-    stim.upset(origin + 1000, "all", 1000, 4242)
-    stop = origin + 2000000
-    last = casekit.mix(gen, origin + 500, 780, 2500, charged_every=3, jitter=200)
-    stim.upset_off(min(last, stop))
-    casekit.finish(stim, max(last, stop - 1000))
-    # mismatch cycles depend on which copy the testbench hits
-    stim.skip_regs = (C.TMR_MISMATCH,)
+def _hardened_groups():
+    """The unit scopes of the upset groups in upsets.py, as one pattern."""
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "upsets.py")
+    spec = importlib.util.spec_from_file_location("tkcase_upset_groups", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return ",".join(module.SCOPES)
 
 
+def upset_run(cycles):
+    def build(stim):
+        """An upset every 1000 cycles into triplets and weight words, and one every 1000 cycles
+        into the hardened groups half way between, with exact decisions."""
+        threshold = casekit.load_weight_set(stim)
+        origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold))
+        gen = casekit.generator(stim)
+        stim.upset(origin + 1000, "all", 1000, 4242)
+        stim.upset_named(origin + 1500, _hardened_groups(), 1000, 4343)
+        stop = origin + cycles
+        last = casekit.mix(gen, origin + 500, cycles * 39 // 100000, 2500, charged_every=3, jitter=200)
+        stim.upset_off(min(last, stop))
+        stim.upset_named_off(min(last, stop))
+        casekit.finish(stim, max(last, stop - 1000))
+
+        # Mismatch cycles depend on which copy the testbench hits
+        stim.skip_regs = (C.TMR_MISMATCH,)
+
+        # Read the fault log empty, with no local reset and nothing dropped
+        stim.extra_exp += ["reg %04X 0 FFFF003F" % C.FAULT_STATUS]
+        stim.extra_exp += ["reg %04X 0 80000000" % (C.FAULT_STATUS + 4)]
+
+    return build
+
+
+upset_2m = upset_run(2000000)
 upset_2m.seed = 61
+upset_100k = upset_run(100000)
+upset_100k.seed = 65
 
 
 def busy_upsets(stim):
@@ -122,6 +148,7 @@ def random_case(index):
 
 CASES = {
     "upset_2M": upset_2m,
+    "upset_100k": upset_100k,
     "busy_upsets": busy_upsets,
     "acceptance_97": acceptance_97,
     "acceptance_1k": acceptance_1k,
