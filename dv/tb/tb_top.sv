@@ -72,6 +72,7 @@ module tb;
   `define TB_CFG_FORCE $tb_cfg_force
   `define TB_UPSET_MATCH $tb_upset_match
   `define TB_UPSET_NAMED $tb_upset_named
+  `define TB_UPSET_LAST_MATCHES $tb_upset_last_matches
 `else
   import "DPI-C" function int tb_mem_clear();
   import "DPI-C" function void tb_upset_seed(input int seed, input int used_words);
@@ -80,6 +81,7 @@ module tb;
   import "DPI-C" function int tb_cfg_force(input int index, input int value);
   import "DPI-C" function int tb_upset_match(input string pattern, input int seed);
   import "DPI-C" function int tb_upset_named(input string pattern);
+  import "DPI-C" function int tb_upset_last_matches(input string glob);
   `define TB_MEM_CLEAR tb_mem_clear
   `define TB_UPSET_SEED tb_upset_seed
   `define TB_UPSET_FLIP tb_upset_flip
@@ -87,6 +89,7 @@ module tb;
   `define TB_CFG_FORCE tb_cfg_force
   `define TB_UPSET_MATCH tb_upset_match
   `define TB_UPSET_NAMED tb_upset_named
+  `define TB_UPSET_LAST_MATCHES tb_upset_last_matches
 `endif
 
   // Run state
@@ -161,12 +164,16 @@ module tb;
   integer named_copies;
   integer named_words;
   integer apb_bound;
-  integer mismatch_ticket;
-  integer mismatch_lsb;
-  integer mismatch_width;
-  integer mismatch_copies;
-  reg mismatch_marked;
-  reg [31:0] mismatch_start;
+  localparam MISMATCH_SLOTS = 16;
+  integer mismatch_slots;
+  integer mismatch_ticket[0:MISMATCH_SLOTS-1];
+  integer mismatch_state[0:MISMATCH_SLOTS-1];
+  reg [15:0] mismatch_addr[0:MISMATCH_SLOTS-1];
+  integer mismatch_lsb[0:MISMATCH_SLOTS-1];
+  integer mismatch_width[0:MISMATCH_SLOTS-1];
+  integer mismatch_copies[0:MISMATCH_SLOTS-1];
+  reg [31:0] mismatch_start[0:MISMATCH_SLOTS-1];
+  string mismatch_glob[0:MISMATCH_SLOTS-1];
   reg force_due;
   integer force_hold;
   integer force_word;
@@ -382,14 +389,7 @@ module tb;
         if (items != 4 || a < 0) tb_fail($sformatf("stimulus line %0d: bad apb_bound", stim_line_number));
         apb_bound = a;
       end else if (kind == "mismatch_mark" || kind == "mismatch_check") begin
-        items = $sscanf(timed_line, "%s %d %s %h %d %d", word, c, kind, h[0], a, b);
-        if (items != 6 || a < 0 || b < 1 || a + b > 32 || mismatch_ticket >= 0 ||
-            (kind == "mismatch_check") != mismatch_marked) begin
-          tb_fail($sformatf("stimulus line %0d: bad %0s", stim_line_number, kind));
-        end
-        mismatch_ticket = apb_push(1'b0, h[0][15:0], 32'h0, 32'h0, APB_RAW, now);
-        mismatch_lsb = a;
-        mismatch_width = b;
+        mismatch_command(now);
       end else if (kind == "hb" || kind == "stuck") begin
         wd_apply_timed(now);
       end else begin
@@ -622,17 +622,67 @@ module tb;
   // Flip one target of a pattern and count what it hit
   task upset_named_flip(input string pattern);
     integer hit;
+    integer k;
     begin
       hit = `TB_UPSET_NAMED(pattern);
       if (hit < 0) tb_fail($sformatf("upset pattern %0s has no target", pattern));
       if (hit == 0) named_copies = named_copies + 1;
       else named_words = named_words + 1;
       upset_done = upset_done + 1;
+      for (k = 0; k < mismatch_slots; k = k + 1) begin
+        if (hit == 0 && mismatch_state[k] == 2 && `TB_UPSET_LAST_MATCHES(mismatch_glob[k]) != 0) begin
+          mismatch_copies[k] = mismatch_copies[k] + 1;
+        end
+      end
+    end
+  endtask
+
+  // Start the read of a mismatch count, at its mark or at its check
+  task mismatch_command(input integer now);
+    integer items;
+    integer c;
+    integer a;
+    integer b;
+    integer k;
+    integer slot;
+    reg [8*64-1:0] word;
+    reg [8*64-1:0] kind;
+    reg [8*512-1:0] text;
+    reg [31:0] addr;
+    begin
+      text = 0;
+      items = $sscanf(timed_line, "%s %d %s %h %d %d %s", word, c, kind, addr, a, b, text);
+      if (items != 7 || a < 0 || b < 1 || a + b > 32) begin
+        tb_fail($sformatf("stimulus line %0d: bad %0s", stim_line_number, kind));
+      end
+      slot = -1;
+      if (kind == "mismatch_mark") begin
+        if (mismatch_slots >= MISMATCH_SLOTS) tb_fail("too many mismatch counts");
+        slot = mismatch_slots;
+        mismatch_slots = mismatch_slots + 1;
+        mismatch_addr[slot] = addr[15:0];
+        mismatch_lsb[slot] = a;
+        mismatch_width[slot] = b;
+        mismatch_glob[slot] = $sformatf("%0s", text);
+        mismatch_copies[slot] = 0;
+        mismatch_state[slot] = 1;
+      end else begin
+        for (k = 0; k < mismatch_slots; k = k + 1) begin
+          if (mismatch_state[k] == 2 && mismatch_addr[k] == addr[15:0] && mismatch_lsb[k] == a &&
+              mismatch_glob[k] == $sformatf("%0s", text)) begin
+            slot = k;
+          end
+        end
+        if (slot < 0) tb_fail($sformatf("stimulus line %0d: mismatch_check without its mark", stim_line_number));
+        mismatch_state[slot] = 3;
+      end
+      mismatch_ticket[slot] = apb_push(1'b0, addr[15:0], 32'h0, 32'h0, APB_RAW, now);
     end
   endtask
 
   // Pattern upsets, the PREADY bound and the mismatch count reads
-  always @(negedge clk) begin
+  always @(negedge clk) begin : named_upsets
+    integer k;
     if (!timed_go || end_reached) begin
       named_on = 1'b0;
       named_once_due = 1'b0;
@@ -649,35 +699,47 @@ module tb;
       tb_fail($sformatf("access to %h started in cycle %0d has no PREADY after %0d cycles",
                         apb_cur_addr, apb_cur_setup, apb_bound));
     end
-    if (mismatch_ticket >= 0 && apb_head > mismatch_ticket) begin
-      mismatch_check_read;
+    for (k = 0; k < mismatch_slots; k = k + 1) begin
+      if ((mismatch_state[k] == 1 || mismatch_state[k] == 3) && apb_head > mismatch_ticket[k]) begin
+        mismatch_check_read(k);
+      end
     end
   end
 
   // Compare the growth of a mismatch count with the triplet copies hit meanwhile
-  task mismatch_check_read;
+  task mismatch_check_read(input integer k);
     reg [31:0] field;
     reg [31:0] grown;
+    reg [31:0] mask;
     integer slot;
     begin
-      slot = mismatch_ticket % APB_Q;
-      mismatch_ticket = -1;
+      slot = mismatch_ticket[k] % APB_Q;
+      mask = mismatch_width[k] == 32 ? 32'hFFFF_FFFF : (32'h1 << mismatch_width[k]) - 1;
       if (apb_r_err[slot]) tb_fail("mismatch count read completed with PSLVERR");
-      field = (apb_r_data[slot] >> mismatch_lsb) &
-              (mismatch_width == 32 ? 32'hFFFF_FFFF : (32'h1 << mismatch_width) - 1);
-      if (!mismatch_marked) begin
-        mismatch_start = field;
-        mismatch_copies = named_copies;
-        mismatch_marked = 1'b1;
+      field = (apb_r_data[slot] >> mismatch_lsb[k]) & mask;
+      if (mismatch_state[k] == 1) begin
+        mismatch_start[k] = field;
+        mismatch_state[k] = 2;
       end else begin
-        mismatch_marked = 1'b0;
-        grown = (field - mismatch_start) &
-                (mismatch_width == 32 ? 32'hFFFF_FFFF : (32'h1 << mismatch_width) - 1);
-        $display("[%0d] mismatch count grew by %0d over %0d triplet copies hit", cyc, grown,
-                 named_copies - mismatch_copies);
-        if (grown < named_copies - mismatch_copies || (grown != 0) != (named_copies != mismatch_copies)) begin
-          tb_fail($sformatf("mismatch count grew by %0d for %0d triplet copies hit", grown,
-                            named_copies - mismatch_copies));
+        mismatch_state[k] = 4;
+        grown = (field - mismatch_start[k]) & mask;
+        $display("[%0d] count %h grew by %0d for %0d copies hit in %0s", cyc, mismatch_addr[k],
+                 grown, mismatch_copies[k], mismatch_glob[k]);
+        if (grown != mismatch_copies[k]) begin
+          tb_fail($sformatf("count %h grew by %0d, expected %0d for the copies hit in %0s",
+                            mismatch_addr[k], grown, mismatch_copies[k], mismatch_glob[k]));
+        end
+      end
+    end
+  endtask
+
+  // Fail a mismatch count that was marked and never checked
+  task mismatch_final;
+    integer k;
+    begin
+      for (k = 0; k < mismatch_slots; k = k + 1) begin
+        if (mismatch_state[k] != 4) begin
+          tb_fail($sformatf("mismatch count %h was not read back", mismatch_addr[k]));
         end
       end
     end
@@ -957,6 +1019,7 @@ module tb;
         end
       end
       mask_report;
+      mismatch_final;
       local_final;
       wd_final;
     end
@@ -1086,8 +1149,7 @@ module tb;
     named_copies = 0;
     named_words = 0;
     apb_bound = 0;
-    mismatch_ticket = -1;
-    mismatch_marked = 1'b0;
+    mismatch_slots = 0;
     force_hold = 0;
     force_due = 1'b0;
     mtime_strobe = 1'b0;

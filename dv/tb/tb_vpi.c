@@ -407,8 +407,24 @@ static int glob_match(const char *pattern, const char *name) {
   return *pattern == '\0';
 }
 
-/* Match a name against a comma-separated list of globs */
-static int list_match(const char *patterns, const char *name) {
+/* Split off an optional word range "@FIRST-LAST" or "@WORD" from one glob */
+static void word_range(char *glob, int *first, int *last) {
+  char *at = strchr(glob, '@');
+
+  *first = 0;
+  *last = -1;
+  if (!at) {
+    return;
+  }
+  *at = '\0';
+  if (sscanf(at + 1, "%d-%d", first, last) == 1) {
+    *last = *first;
+  }
+}
+
+/* Match a name against a comma-separated list of globs, and give the word
+   range of the first glob that matches */
+static int list_match(const char *patterns, const char *name, int *first, int *last) {
   char one[NAME_LEN];
   const char *start = patterns;
   const char *comma;
@@ -420,6 +436,7 @@ static int list_match(const char *patterns, const char *name) {
     if (length > 0 && length < sizeof one) {
       memcpy(one, start, length);
       one[length] = '\0';
+      word_range(one, first, last);
       if (glob_match(one, name)) {
         return 1;
       }
@@ -434,7 +451,10 @@ static int list_match(const char *patterns, const char *name) {
 
 /* Targets of the last name pattern, with their own generator */
 static int *named_pool;
+static int *named_first;
+static int *named_last;
 static int named_count;
+static int named_hit = -1;
 static char named_pattern[NAME_LEN];
 static unsigned long long named_state = 1;
 
@@ -450,12 +470,19 @@ static void named_select(const char *patterns) {
   if (named_pool && strcmp(patterns, named_pattern) == 0) {
     return;
   }
+  int first;
+  int last;
+
   if (!named_pool) {
     named_pool = (int *)calloc(MAX_TARGETS, sizeof *named_pool);
+    named_first = (int *)calloc(MAX_TARGETS, sizeof *named_first);
+    named_last = (int *)calloc(MAX_TARGETS, sizeof *named_last);
   }
   named_count = 0;
   for (i = 0; i < target_count; i++) {
-    if (targets[i].width <= 256 && list_match(patterns, targets[i].name)) {
+    if (targets[i].width <= 256 && list_match(patterns, targets[i].name, &first, &last)) {
+      named_first[named_count] = first;
+      named_last[named_count] = last;
       named_pool[named_count++] = i;
     }
   }
@@ -470,6 +497,8 @@ static int every_glob_matches(const char *patterns) {
   size_t length;
   int all = 1;
   int count;
+  int first;
+  int last;
   int i;
 
   while (*start) {
@@ -480,6 +509,7 @@ static int every_glob_matches(const char *patterns) {
     }
     memcpy(one, start, length);
     one[length] = '\0';
+    word_range(one, &first, &last);
     count = 0;
     for (i = 0; i < target_count; i++) {
       count += targets[i].width <= 256 && glob_match(one, targets[i].name);
@@ -540,15 +570,23 @@ static int upset_named(const char *patterns) {
   int index;
   int bit;
   int limit;
+  int first;
+  int pick;
 
   named_select(patterns);
   if (named_count == 0) {
     return -1;
   }
-  t = &targets[named_pool[named_draw() % (unsigned)named_count]];
+  pick = (int)(named_draw() % (unsigned)named_count);
+  named_hit = named_pool[pick];
+  t = &targets[named_hit];
   if (t->mem) {
     limit = t->kind == KIND_RAM && t->words > ram_used_words ? ram_used_words : t->words;
-    index = (int)(named_draw() % (unsigned)limit);
+    first = named_first[pick] < limit ? named_first[pick] : limit - 1;
+    if (named_last[pick] >= first && named_last[pick] < limit) {
+      limit = named_last[pick] + 1;
+    }
+    index = first + (int)(named_draw() % (unsigned)(limit - first));
     h = vpi_handle_by_index(t->mem, index);
   } else {
     index = (int)(named_draw() % 3u);
@@ -575,6 +613,11 @@ static double wall_seconds(void) {
   return (double)now.tv_sec + 1e-9 * (double)now.tv_nsec;
 }
 
+/* Say whether the target of the last upset by pattern matches a glob */
+static int upset_last_matches(const char *glob) {
+  return named_hit >= 0 && glob_match(glob, targets[named_hit].name);
+}
+
 /* Entry points for DPI */
 #ifdef __cplusplus
 extern "C" {
@@ -595,6 +638,8 @@ int tb_cfg_force(int index, int value) { return cfg_force(index, (unsigned)value
 int tb_upset_match(const char *pattern, int seed) { return upset_match(pattern, seed); }
 
 int tb_upset_named(const char *pattern) { return upset_named(pattern); }
+
+int tb_upset_last_matches(const char *glob) { return upset_last_matches(glob); }
 
 double tb_wall_seconds(void) { return wall_seconds(); }
 
@@ -690,6 +735,17 @@ static PLI_INT32 systf_upset_named(PLI_BYTE8 *data) {
   return 0;
 }
 
+static PLI_INT32 systf_upset_last_matches(PLI_BYTE8 *data) {
+  vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
+  vpiHandle args = vpi_iterate(vpiArgument, call);
+  char glob[NAME_LEN];
+  (void)data;
+  arg_string(args, glob, sizeof glob);
+  vpi_free_object(args);
+  return_int(upset_last_matches(glob));
+  return 0;
+}
+
 static PLI_INT32 systf_wall(PLI_BYTE8 *data) {
   vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
   s_vpi_value value;
@@ -723,6 +779,7 @@ static void register_all(void) {
   register_one("$tb_cfg_force", systf_cfg_force, vpiSysFunc, vpiIntFunc);
   register_one("$tb_upset_match", systf_upset_match, vpiSysFunc, vpiIntFunc);
   register_one("$tb_upset_named", systf_upset_named, vpiSysFunc, vpiIntFunc);
+  register_one("$tb_upset_last_matches", systf_upset_last_matches, vpiSysFunc, vpiIntFunc);
   register_one("$tb_wall_seconds", systf_wall, vpiSysFunc, vpiRealFunc);
 }
 

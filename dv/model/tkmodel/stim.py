@@ -216,11 +216,11 @@ class Stim:
     def apb_bound(self, cycle, limit):
         self._at(cycle, "apb_bound %d" % limit)
 
-    def mismatch_mark(self, cycle, addr, lsb, width):
-        self._at(cycle, "mismatch_mark %04X %d %d" % (addr, lsb, width))
+    def mismatch_mark(self, cycle, addr, lsb, width, glob):
+        self._at(cycle, "mismatch_mark %04X %d %d %s" % (addr, lsb, width, glob))
 
-    def mismatch_check(self, cycle, addr, lsb, width):
-        self._at(cycle, "mismatch_check %04X %d %d" % (addr, lsb, width))
+    def mismatch_check(self, cycle, addr, lsb, width, glob):
+        self._at(cycle, "mismatch_check %04X %d %d %s" % (addr, lsb, width, glob))
 
     # Watchdog stimulus
     def heartbeat(self, cycle, unit, level):
