@@ -10,3 +10,4 @@ public_flat_rw -module "RM_IHPSG13_*" -var "mem"
 public_flat_rw -module "tk_ram_1r1w" -var "mem"
 public_flat_rw -module "tk_ram_sp" -var "mem"
 public_flat_rw -module "tk_fifo" -var "mem"
+public_flat_rw -module "tk_log_fifo" -var "mem"

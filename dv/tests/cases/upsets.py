@@ -8,34 +8,95 @@ from tkmodel import watchdog as W
 # registers that the hardening names, and every glob must match at least one
 # triplet or memory array.
 GROUPS = {
-    "apb": ["*.u_cfg.u_apb.*", "*.u_cfg.u_apb.*state*", "*.u_cfg.*valid*"],
-    "weight_port": ["*.u_neuron_l1.u_port.*", "*.u_neuron_l2.u_port.*", "*.u_neuron_l1.*scrub*", "*.u_neuron_l2.*scrub*"],
-    "cfg_copy": ["*.u_cfg.u_commit.*", "*.u_cfg.u_active.u_rb_word", "*.u_cfg.*decode*", "*.u_cfg.*load*"],
-    "sequencers": ["*.u_spike_enc.*phase*", "*.u_neuron_l1.*phase*", "*.u_neuron_l2.*phase*", "*.u_health_mon.*sweep*"],
-    "flags": ["*.u_trigger.*uncorr*", "*.u_neuron_l1.*flag*", "*.u_neuron_l2.*flag*"],
-    "tower_delay": ["*.u_coinc.g_tower*"],
-    "logs": ["*.u_fault_mgr.u_log*", "*.u_health_mon.u_log*"],
-    "health": ["*.u_health_mon.*", "*.u_health_mon.u_rate_ram.*", "*.u_health_mon.*hot*", "*.u_health_mon.*pre*"],
+    "apb": ["*.u_cfg.u_apb.*", "*.u_cfg.u_apb.u_control", "*.u_cfg.u_apb.u_request", "*.u_cfg.u_shadow.u_read_valid"],
+    "weight_port": [
+        "*.u_neuron_l1.u_port.*",
+        "*.u_neuron_l2.u_port.*",
+        "*.u_neuron_l1.*.u_bank.u_port",
+        "*.u_neuron_l1.*.u_bank.u_scrub",
+        "*.u_neuron_l2.*.u_bank.u_port",
+        "*.u_neuron_l2.*.u_bank.u_scrub",
+    ],
+    "cfg_copy": [
+        "*.u_cfg.u_commit.*",
+        "*.u_cfg.u_commit.u_decode_index",
+        "*.u_cfg.u_commit.u_load",
+        "*.u_cfg.u_shadow.u_read_*",
+        "*.u_cfg.u_active.u_rb_word",
+    ],
+    "sequencers": [
+        "*.u_spike_enc.u_phase",
+        "*.u_neuron_l1.u_phase",
+        "*.u_neuron_l1.u_schedule",
+        "*.u_neuron_l2.u_phase",
+        "*.u_neuron_l2.u_schedule",
+        "*.u_health_mon.u_sweep",
+    ],
+    "flags": [
+        "*.u_trigger.u_s?_*",
+        "*.u_trigger.u_engines.u_s3_*",
+        "*.u_neuron_l1.*flags",
+        "*.u_neuron_l1.u_held",
+        "*.u_neuron_l1.u_uncorr",
+        "*.u_neuron_l2.*flags",
+        "*.u_neuron_l2.u_held",
+        "*.u_neuron_l2.u_uncorr",
+    ],
+    "tower_delay": ["*.u_coinc.*", "*.u_coinc.u_age"],
+    "logs": ["*.u_fault_mgr.u_log.*", "*.u_health_mon.u_masklog.*"],
+    "health": ["*.u_health_mon.*", "*.u_health_mon.u_rate.*", "*.u_health_mon.g_ro*", "*.u_health_mon.u_class"],
 }
+
+# Entry arrays of the two logs, for single upsets word by word
+FAULT_LOG = "*.u_fault_mgr.u_log"
+MASK_LOG = "*.u_health_mon.u_masklog.u_log"
 
 # Unit scopes of every group, for the long upset runs
 SCOPES = [
     "*.u_cfg.u_apb.*",
     "*.u_cfg.u_commit.*",
+    "*.u_cfg.u_shadow.u_read_*",
     "*.u_neuron_l1.u_port.*",
     "*.u_neuron_l2.u_port.*",
-    "*.u_spike_enc.*phase*",
-    "*.u_neuron_l1.*phase*",
-    "*.u_neuron_l2.*phase*",
+    "*.u_bank.u_port",
+    "*.u_bank.u_scrub",
+    "*.u_spike_enc.*",
+    "*.u_neuron_l1.u_phase",
+    "*.u_neuron_l1.u_schedule",
+    "*.u_neuron_l1.*flags",
+    "*.u_neuron_l2.u_phase",
+    "*.u_neuron_l2.u_schedule",
+    "*.u_neuron_l2.*flags",
     "*.u_trigger.*",
-    "*.u_coinc.g_tower*",
+    "*.u_coinc.*",
     "*.u_fault_mgr.u_log*",
     "*.u_health_mon.*",
 ]
 
-# Software-visible mismatch counts by group: (address, first bit, width). Empty
-# until the registers are specified, so the cases check no count meanwhile.
-MISMATCH_COUNTS = {}
+# UPSET_COUNT group of each unit scope, by the unit IDs of the watchdog
+UPSET_COUNT = 0x0540
+UNIT_GROUPS = {
+    "*.u_health_mon.*": W.HEALTH,
+    "*.u_coinc.*": W.COINC,
+    "*.u_spike_enc.*": W.SPIKE,
+    "*.u_neuron_l1.*": W.L1,
+    "*.u_neuron_l2.*": W.L2,
+    "*.u_trigger.*": W.TRIGGER,
+    "*.u_cfg.*": W.CFG,
+    "*.u_fault_mgr.*": 11,
+}
+
+# Units whose upset counts each case checks
+MISMATCH_COUNTS = {
+    "apb": ["*.u_cfg.*"],
+    "weight_port": ["*.u_neuron_l1.*", "*.u_neuron_l2.*"],
+    "cfg_copy": ["*.u_cfg.*"],
+    "sequencers": ["*.u_spike_enc.*", "*.u_neuron_l1.*", "*.u_neuron_l2.*", "*.u_health_mon.*"],
+    "flags": ["*.u_trigger.*", "*.u_neuron_l1.*", "*.u_neuron_l2.*"],
+    "tower_delay": ["*.u_coinc.*"],
+    "logs": ["*.u_fault_mgr.*", "*.u_health_mon.*"],
+    "health": ["*.u_health_mon.*"],
+}
 
 FAULT_HEAD = C.FAULT_STATUS + 4
 NN_RDATA_LO = C.NN_WADDR + 0x10
@@ -62,18 +123,18 @@ def _start(stim, words=(), weights=True):
 def _stream(stim, group, start, stop, every, seed, single=False):
     """Upsets into one group from start to stop, with the group's mismatch count where it has one.
     Single upsets place one command in each cycle, each with its own seed."""
-    count = MISMATCH_COUNTS.get(group)
+    units = MISMATCH_COUNTS.get(group, [])
     pattern = ",".join(GROUPS[group])
-    if count:
-        stim.mismatch_mark(start - 64, *count)
+    for k, glob in enumerate(units):
+        stim.mismatch_mark(start - 64 + 8 * k, UPSET_COUNT + 4 * UNIT_GROUPS[glob], 0, 16, glob)
     if single:
         for k, cycle in enumerate(range(start, stop, every)):
             stim.upset_at(cycle, pattern, seed + k)
     else:
         stim.upset_named(start, pattern, every, seed)
         stim.upset_named_off(stop)
-    if count:
-        stim.mismatch_check(stop + 64, *count)
+    for k, glob in enumerate(units):
+        stim.mismatch_check(stop + 64 + 8 * k, UPSET_COUNT + 4 * UNIT_GROUPS[glob], 0, 16, glob)
 
 
 def _no_fault(stim, masks=True):
@@ -270,10 +331,18 @@ def upset_logs(stim):
         low_at = start + W.SPAN + 400
     last = casekit.mix(gen, origin + 200, 40, 600, charged_every=3, avoid=spans)
 
-    # Upsets from the last entry to the reads, then every mask log entry read back
-    _stream(stim, "logs", low_at, low_at + 30000, 3, 1707)
+    # Pointer and staging upsets, then one upset in each held entry, then the reads
+    _stream(stim, "logs", low_at, low_at + 20000, 7, 1707)
     model = casekit.predict(stim)
-    cycle = casekit.read_mask_log(stim, model, low_at + 30200)
+    cycle = low_at + 20100
+    for word in range(3):
+        stim.upset_at(cycle, "%s@%d" % (FAULT_LOG, word), 1800 + word)
+        cycle += 5
+    held = [entry for entry in model.health.log[:32] if entry[0] + 3 < low_at + 20000]
+    for word in range(len(held)):
+        stim.upset_at(cycle, "%s@%d" % (MASK_LOG, word), 1900 + word)
+        cycle += 5
+    cycle = casekit.read_mask_log(stim, model, cycle + 100)
 
     def post(model):
         stim.extra_exp += model.watchdog.lines(model)
@@ -288,7 +357,8 @@ upset_logs.seed = 177
 def upset_health(stim):
     """Health monitor upsets under dark pulses: no mask change, no log entry, status exact."""
     origin, gen = _start(stim, words=HM_FAST)
-    _stream(stim, "health", origin + 100, origin + 30000, 5, 1708)
+    # Every 40 cycles, so that no rate word takes two upsets between its visits
+    _stream(stim, "health", origin + 100, origin + 30000, 40, 1708)
     gen.dark_pulses(range(C.N_RO), 100e3, origin + 64, origin + 30000)
     last = _physics(gen, origin + 200, origin + 30000)
     model = casekit.predict(stim)
