@@ -361,8 +361,10 @@ def upset_health(stim):
     _stream(stim, "health", origin + 100, origin + 30000, 40, 1708)
     gen.dark_pulses(range(C.N_RO), 100e3, origin + 64, origin + 30000)
     last = _physics(gen, origin + 200, origin + 30000)
+    # HM_STATUS reads wait for the monitor's memory, for which no bound is given
     model = casekit.predict(stim)
     cycle = origin + 30300
+    stim.apb_bound(cycle - 100, 1024)
     for readout in range(0, C.N_RO, 7):
         read = casekit.quiet_read_cycle(readout, cycle)
         stim.timed_rd(read, C.HM_STATUS + 4 * readout, casekit.hm_status(model, readout, read))
