@@ -31,8 +31,29 @@ module tk_cfg_active #(
   // Triplet mismatch flags
   wire [WORDS-1:0] word_mismatch;
 
+  // Find the place of the set bit of a given rank in a mask
+  function automatic integer tk_cfg_place;
+    input [31:0] mask;
+    input integer rank;
+    integer bit_index;
+    integer count;
+    begin
+      tk_cfg_place = 0;
+      count = 0;
+      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+        if (mask[bit_index]) begin
+          if (count == rank) tk_cfg_place = bit_index;
+          count = count + 1;
+        end
+      end
+    end
+  endfunction
+
+  // Keep the generate scopes flat, because nested conditional scopes per bit
+  // make some simulators elaborate this set very slowly
   genvar word;
   genvar position;
+  genvar slot;
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_word
       localparam [31:0] MASK = tk_cfg_mask(word);
@@ -49,19 +70,17 @@ module tk_cfg_active #(
         wire [WIDTH-1:0] packed_q;
         wire word_load = load_i & (load_index_i == word);
 
-        // Pack the fields into the triplet, keeping the ground overrides on a safe load
+        // Unpack the triplet into the word
         for (position = 0; position < 32; position = position + 1) begin : g_bit
-          localparam integer RANK = tk_cfg_rank(MASK, position);
+          localparam integer SLOT = MASK[position] ? tk_cfg_rank(MASK, position) : 0;
+          assign word_q[position] = MASK[position] ? packed_q[SLOT] : 1'b0;
+        end
 
-          if (MASK[position] && KEEP[position]) begin : g_kept
-            assign packed_d[RANK]   = load_keep_i ? word_q[position] : load_data_i[position];
-            assign word_q[position] = packed_q[RANK];
-          end else if (MASK[position]) begin : g_field
-            assign packed_d[RANK]   = load_data_i[position];
-            assign word_q[position] = packed_q[RANK];
-          end else begin : g_reserved
-            assign word_q[position] = 1'b0;
-          end
+        // Pack the fields into the triplet, keeping the ground overrides on a safe load
+        for (slot = 0; slot < WIDTH; slot = slot + 1) begin : g_slot
+          localparam integer POSITION = tk_cfg_place(MASK, slot);
+          assign packed_d[slot] = (KEEP[POSITION] && load_keep_i) ? word_q[POSITION] :
+              load_data_i[POSITION];
         end
 
         tk_tmr_reg #(
