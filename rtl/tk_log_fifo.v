@@ -88,24 +88,39 @@ module tk_log_fifo #(
     end
   end
 
+  // Register the next head word, still coded, so the pointer vote and the entry
+  // select stay off the register read path. The pop selects between two heads
+  // that are read ahead, because it is decoded late from the APB address.
+  wire [ PTR_W-1:0] rd_ptr_plus = rd_ptr + 1'b1;
+  wire [CODE_W-1:0] head_stay = (do_push && wr_ptr == rd_ptr) ? push_code : mem[rd_ptr];
+  wire [CODE_W-1:0] head_step = (do_push && wr_ptr == rd_ptr_plus) ? push_code : mem[rd_ptr_plus];
+  reg  [CODE_W-1:0] head_code_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_code_reg <= {CODE_W{1'b0}};
+    end else begin
+      head_code_reg <= do_pop ? head_step : head_stay;
+    end
+  end
+
   // Decode the head
   wire head_single;
   wire head_double;
 
-  wire [CODE_W-1:0] head_code = mem[rd_ptr];
   wire [WIDTH-1:0] head_corrected;
 
   tk_secded_dec #(
       .DATA_W(WIDTH)
   ) u_dec (
-      .code_i      (head_code),
+      .code_i      (head_code_reg),
       .data_o      (head_corrected),
       .single_err_o(head_single),
       .double_err_o(head_double)
   );
 
   // Show an uncorrectable entry as stored, because a double error can name a wrong bit
-  assign pop_data_o = head_double ? head_code[WIDTH-1:0] : head_corrected;
+  assign pop_data_o = head_double ? head_code_reg[WIDTH-1:0] : head_corrected;
   assign pop_corrected_o = !empty_o && head_single;
   assign pop_uncorr_o = !empty_o && head_double;
   assign level_o = level;
