@@ -1027,8 +1027,11 @@ it is written into the active set.
 
 The fault log is a 32-entry FIFO of time tag, unit and cause. A fault that
 finds it full is dropped and counted. A push and a pop in one cycle both take
-effect. Faults raised in one cycle are logged one per cycle, each with the time
-tag of the cycle it is written, in this order: watchdog units 0 to 10, CFG_ECC,
+effect. A fault raised in cycle n is written in cycle n + 1 at the earliest. A
+WATCHDOG fault is raised in cycle b + T, the last cycle before its unit's local
+reset, so with the log free its entry carries the first reset cycle. Faults
+raised in one cycle are logged one per cycle, each with the time tag of the
+cycle it is written, in this order: watchdog units 0 to 10, CFG_ECC,
 CFG_CRC, WEIGHT_ECC of layer 1, WEIGHT_ECC of layer 2, FLIGHT_ECC and SAFE_MODE. A fault
 raised while an earlier fault of the same source still waits is dropped and
 counted. Both dropped counts saturate at 0xFFFF, and WD_RESETS wraps.

@@ -331,13 +331,14 @@ class Watchdog:
         out = []
         for reset in self.resets:
             out.append("wd_reset %d %d %d" % (reset.unit, reset.start, reset.late))
+        # Take each fault from its first possible write cycle, one after its raise
         log = FaultLog()
         for reset in self.resets:
             log.raise_fault(reset.start, reset.unit, WATCHDOG, reset.late)
         for cycle in getattr(model, "crc_faults", []):
-            log.raise_fault(cycle, CFG, CFG_CRC)
+            log.raise_fault(cycle + 1, CFG, CFG_CRC)
         for cycle in safe_entries(model):
-            log.raise_fault(cycle, SAFE_UNIT, SAFE_MODE)
+            log.raise_fault(cycle + 1, SAFE_UNIT, SAFE_MODE)
         entries, dropped = log.entries()
         for cycle, unit, cause, late in entries:
             tag, _ = model.time.at(cycle)
