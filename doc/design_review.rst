@@ -101,3 +101,47 @@ that covers it. Test names are the names that ``make test`` prints.
      - High
      - Output reset and settle count as dead, the message queue survives the reset, a cut message is closed with an abort word and sent again, and its slot is freed only after the complete message.
      - evt_out_reset (150 abort words and resends, no message lost), tb_local_reset_evt_out, tb_evt_out_cut (closing word and resend at the ports)
+
+Closure changes
+---------------
+
+The changes made for closure (heartbeats from each unit's own control, the
+counters unit as a watched unit, the shadow scrubber, the commit and
+mask-update timing and the added triplication) were reviewed by a reviewer who
+had only the requirements and the specification. The specification, the
+reference model and the RTL were fixed together for each finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - A host commit refused by its check, with no mask request joined, has no copy, yet shadow accesses were held until the copy ends. The host's corrected write could stall with PREADY low while CFG kept beating, and COMMIT_BUSY and the start of a waiting request were undefined.
+     - High
+     - A refused sequence ends at s + 454. The shadow hold and COMMIT_BUSY end there, a held write completes at s + 456 and a held read at s + 459, and a waiting request is taken at s + 455. With a mask request joined, the hold also ends at s + 454 and the sequence goes on as a mask-only sequence.
+     - cfg_refuse_timing (exact PREADY, COMMIT_BUSY, inhibit and flush cycles, alone and with a mask joined), tb_refused_commit (a refused commit followed at once by a shadow write, a shadow read and a second commit, and one that a mask request joined)
+   * - 19
+     - A flush in mid-tick let layer 1 and layer 2 add input from hits made under the old set into the cleared membranes, so events after the settle time saw neural state built from the old configuration.
+     - High
+     - The ticks being computed at the flush are held in both layers: zero input, membranes cleared at their update and NEURAL_HELD. The held ticks are given for every phase of the flush, and none lies in the window of an event that opens after the settle time.
+     - neural (a flush at each of the 16 tick phases, outputs, flags and membranes against the reference), tb_flush_phases (16 host commits, one flush on each phase, decisions and neural vectors against the model)
+   * - 20
+     - A mask-only sequence restarted the periodic pulse, so a chattering readout whose mask changes came more often than CAL_PERIOD stopped every periodic trigger.
+     - High
+     - Only host commits and safe loads restart the periodic phase.
+     - tb_periodic_chatter (CAL_PERIOD 6000, 52 mask updates, every periodic trigger at its predicted cycle)
+   * - 21
+     - The Deadtime section and the local-reset table gave two rules for events in flight during a TRIGGER local reset, and tick outputs that arrived during the reset could be lost without NEURAL_HELD.
+     - Medium
+     - One rule, in the DEAD definition. The in-flight queue, its decision timer and the record of tick outputs are kept through the reset, tick outputs are recorded during it, and an event is DEAD only when cycle t0 + L - 1 falls in the reset or settle time.
+     - trigger_local_reset (25 resets, events in flight at every age), tb_local_reset_trigger (events decided in and after the settle time, the last with neural input that arrived during the reset)
+   * - 22
+     - A HEALTH local reset cleared classification and the mask log but kept the staged mask, so a stuck-high auto-masked readout was unmasked at the first visit, and unread mask-log entries vanished without a dropped count.
+     - High
+     - The reset keeps the flags, the staged and active masks, the last counts, the high times and the mask log with its dropped count. The first visit of each readout restarts its count in an incomplete window, which decides neither hot-off nor dead, and keeps the high time while the level stayed high.
+     - health_mon (a reset with a stuck-high masked readout and a full log with drops), tb_local_reset_health (no unmask, mask-log entries and dropped count exact)
