@@ -142,12 +142,13 @@ def safe_load(stim):
     stim.timed_rd(safe.drain - 2, C.STATUS, 0, 1 << 2)
     stim.timed_rd(safe.drain + 1, C.STATUS, 1 << 2, 1 << 2)
 
-    # Log: CFG_CRC of unit CFG, then SAFE_MODE of unit 15, each with its time tag
-    entries = [(model.crc_faults[0], 0x80000308), (safe.drain + 2, 0x8000050F)]
+    # Log: CFG_CRC of unit CFG, then SAFE_MODE of unit 15, each written the cycle
+    # after its raise and tagged with that cycle
+    entries = [(model.crc_faults[0] + 1, 0x80000308), (safe.drain + 3, 0x8000050F)]
     cycle = safe.settle_end + 100
     stim.timed_rd(cycle, C.FAULT_STATUS, 2, 0xFFFF003F)
-    for raised, head in entries:
-        tag, _ = model.time.at(raised)
+    for written, head in entries:
+        tag, _ = model.time.at(written)
         stim.timed_rd(cycle + 8, C.FAULT_STATUS + 4, head, 0xC0000F0F)
         stim.timed_rd(cycle + 16, C.FAULT_STATUS + 8, tag & 0xFFFFFFFF)
         stim.timed_rd(cycle + 24, C.FAULT_STATUS + 12, tag >> 32, 0xFFFF)

@@ -187,6 +187,7 @@ module tb_trigger;
   int stage_upset_count = 0;
   int stage_hits[14];
   bit stage_flip_now = 1'b0;
+  bit pointer_flip_now = 1'b0;
   int mismatch_cycles = 0;
 
   // Stuck state and heartbeat
@@ -438,6 +439,7 @@ module tb_trigger;
     for (int e = 0; e < N_ENG; e++) presc_pass[e] = presc_count[e] == 0;
 
     // Upsets from outside, one bit at a time
+    pointer_flip_now = 1'b0;
     if (upsets && n % 97 == 0) inject_upset();
     stage_flip_now = stage_upsets && n % 7 == 3;
     if (stage_flip_now) inject_stage_upset();
@@ -514,11 +516,12 @@ module tb_trigger;
     if (n >= 4 && cycle_dead !== exp_dead)
       fail($sformatf("cycle_dead %0d, expected %0d", cycle_dead, exp_dead));
 
-    // Flag a triplet mismatch exactly in the cycles with a flipped copy. The
-    // queue pointer copies report nothing, and deposits hit all three copies.
+    // Flag a triplet mismatch exactly in the cycles with a flipped copy of a
+    // stage or a queue pointer. Deposits hit all three copies and report nothing.
     if (tmr_mismatch) mismatch_cycles++;
-    if (n >= 1 && tmr_mismatch !== stage_flip_now)
-      fail($sformatf("tmr_mismatch %0d, expected %0d", tmr_mismatch, stage_flip_now));
+    if (n >= 1 && tmr_mismatch !== (stage_flip_now | pointer_flip_now))
+      fail($sformatf("tmr_mismatch %0d, expected %0d", tmr_mismatch,
+                     stage_flip_now | pointer_flip_now));
 
     // One fault report per uncorrectable entry, the cycle after it reaches the head
     if (flight_ecc_fault) faults_seen++;
@@ -596,10 +599,12 @@ module tb_trigger;
       2: begin
         bitpos = below(7);
         `TB_FLIGHT_RD_COPY[bitpos] = ~`TB_FLIGHT_RD_COPY[bitpos];
+        pointer_flip_now = 1'b1;
       end
       default: begin
         bitpos = below(8);
         `TB_FLIGHT_LEVEL_COPY[bitpos] = ~`TB_FLIGHT_LEVEL_COPY[bitpos];
+        pointer_flip_now = 1'b1;
       end
     endcase
   endtask
