@@ -116,7 +116,7 @@ clean:
 # Line, branch and cover point coverage of the test runs. Tests that run in no
 # Verilator build leave no data, and neither does leaf_fifo_chk, which must stop
 # on a failed assertion.
-COV_NO_DATA := model_selftest regs_header regs_header_cc leaf_tmr_keep leaf_fifo_chk tb_smoke_teamsim \
+COV_NO_DATA := model_selftest regs_header regs_header_cc leaf_tmr_keep leaf_fifo_chk leaf_secded_masks tb_smoke_teamsim \
 	formal_props_teamsim \
 	%_iv %_icarus
 COV_TESTS = $(filter-out $(COV_NO_DATA),$(TESTS))

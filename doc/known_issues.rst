@@ -24,6 +24,10 @@ Design
 Verification
 ------------
 
+- ``tb_flush_phases`` fails: in message 71, word 4 reads 0x00010001 where the model expects 0x00050005. The neural path and the model disagree on a tick held at one flush phase, and the case has not yet been traced to either side.
+- ``tb_upset_logs`` and ``tb_upset_health`` fail on UPSET_COUNT of HEALTH (group 2), which grows by 19,962 and 739 where the model expects 1,681 and 731. The health monitor counts every rate word that a visit corrects or rejects in its group, while the specification counts triplet disagreements only. The specification and the RTL must be brought together. Every other check of both cases passes up to that point.
+- ``tb_smoke_teamsim`` fails: assertion ``a_age_next`` of the tower delay checker fires from the random two-state start in the simulator. It has not yet been traced to the checker or the design, and the case passes under Verilator.
+- ``make test-long`` was started on this release but had not finished at the time of writing. The two-million-cycle upset run (with the upsets by name pattern into the hardened groups added) and the 1,250-event acceptance run have no figures on this release. ``tb_smoke_icarus`` passed in it, in 1,037 s.
 - The unbounded trigger proofs run at a queue depth of 8, L from 12 to 20 and W from 1 to 5, and the bounded ones for 32 cycles at L = 20 and W = 1, which reach full occupancy (7 of 8 entries). The shipped depth of 128 and L above 20 are covered by simulation only (the trigger unit tests, ``tb_min_spacing``, ``formal_props_teamsim``) and by the checker assertions.
 - The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
@@ -43,6 +47,9 @@ Verification
 Implementation
 --------------
 
+- The full-size design misses the clock before placement. ``make synth`` gave -0.04 ns at 10.42 ns at the slow corner (3 endpoints, -0.13 ns in total), on the window timer of the fault manager, and tk_health_mon (+0.24 ns) and tk_cfg (+0.29 ns) are under 0.3 ns. Two rounds of RTL fixes were made in this release: the rebuilt tower delay, prefix-tree time tag adders and a balanced CRC step closed the earlier paths, and the registered log head took the APB read of the fault log from -0.44 ns to +0.24 ns. The window timer path arrived with the hardening of the fault manager and has not been fixed.
+- The Icarus top-level case ``tb_short_icarus`` took 508 s in the CI run on 8 busy cores, over the 3-minute target. Its processor time on one free core has not been measured on this release. The compile was cut from about 500 s to under a minute of processor time by faster SEC-DED mask functions and flat generate loops in the active set.
+- A full ``.ci/run`` has not been timed on 2 cores.
 - The tk_coinc unit is 78,682 cells at full size, over the 40,000 cells up to which a unit is laid out whole, because its delay lines hold about 24,000 flip-flops. It is laid out at the proof size only.
 - Of the units set to full size, only tk_input_cond, tk_link_rx, tk_counters and tk_evt_out have been laid out and proved equal to their RTL at full size. tk_spike_enc, tk_neuron_l2, tk_trigger, tk_fault_mgr and tk_health_mon are set to full size but their layouts and equivalence proofs were not run on this release, and the other units' layouts were made on the design before this release.
 - The four full-size layouts have fast-corner hold slack under the 0.2 ns repair margin, though none is negative, because hold repair stops at zero slack.
