@@ -48,8 +48,8 @@ Implementation
 --------------
 
 - The full-size design misses the clock before placement. ``make synth`` gave -0.04 ns at 10.42 ns at the slow corner (3 endpoints, -0.13 ns in total), on the window timer of the fault manager, and tk_health_mon (+0.24 ns) and tk_cfg (+0.29 ns) are under 0.3 ns. Two rounds of RTL fixes were made in this release: the rebuilt tower delay, prefix-tree time tag adders and a balanced CRC step closed the earlier paths, and the registered log head took the APB read of the fault log from -0.44 ns to +0.24 ns. The window timer path arrived with the hardening of the fault manager and has not been fixed.
-- The Icarus top-level case ``tb_short_icarus`` took 508 s in the CI run on 8 busy cores, over the 3-minute target. Its processor time on one free core has not been measured on this release. The compile was cut from about 500 s to under a minute of processor time by faster SEC-DED mask functions and flat generate loops in the active set.
-- A full ``.ci/run`` has not been timed on 2 cores.
+- The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its compile takes 20 s and its run 265 s of processor time, measured on a busy machine, and it took 508 s of wall time in the CI run. The compile was cut from about 500 s by faster SEC-DED mask functions and flat generate loops in the active set, and the run of 2,036 cycles is now most of the time.
+- A full ``.ci/run`` took about 57 minutes on 8 cores with ``make test-long`` beside it, of which ``make test`` took 49 minutes (the seven trigger unit tests about 11 minutes each). It has not been timed on 2 cores, where it would take well over the two hours that CI allows, by the processor time of the 8-core run.
 - The tk_coinc unit is 78,682 cells at full size, over the 40,000 cells up to which a unit is laid out whole, because its delay lines hold about 24,000 flip-flops. It is laid out at the proof size only.
 - Of the units set to full size, only tk_input_cond, tk_link_rx, tk_counters and tk_evt_out have been laid out and proved equal to their RTL at full size. tk_spike_enc, tk_neuron_l2, tk_trigger, tk_fault_mgr and tk_health_mon are set to full size but their layouts and equivalence proofs were not run on this release, and the other units' layouts were made on the design before this release.
 - The four full-size layouts have fast-corner hold slack under the 0.2 ns repair margin, though none is negative, because hold repair stops at zero slack.
