@@ -5,7 +5,7 @@ PNR_UNITS := tk_input_cond tk_link_rx tk_health_mon tk_coinc tk_spike_enc tk_neu
 
 # Build each unit at full size if its full-size netlist is under 40,000 cells,
 # and the others at the proof size
-PNR_PROOF_UNITS := tk_coinc tk_neuron_l1 tk_cfg
+PNR_PROOF_UNITS := tk_health_mon tk_coinc tk_neuron_l1 tk_neuron_l2 tk_cfg
 pnr_defines = $(if $(filter $(PNR_PROOF_UNITS),$(1)),TK_PROOF,)
 
 # Macros that the layouts must hold between them
