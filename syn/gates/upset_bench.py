@@ -141,8 +141,8 @@ def main():
         print(f"upset_bench: FAIL {len(merged)} triplicated bits without three flip-flops")
         return 1
     if not copies:
-        print(f"upset_bench: {args.unit} has no triplicated register")
-        return 2
+        print(f"upset_bench: FAIL {args.unit} has no triplicated register")
+        return 1
 
     flops = []
     for (prefix, bit), found in sorted(copies.items()):
