@@ -108,7 +108,7 @@ GATES_CASE ?= smoke
 IHP_CELL_MODELS := $(IHP_STDCELL)/verilog/sg13g2_stdcell.v $(IHP_STDCELL)/verilog/sg13g2_udp.v
 POPPY_GATES = $(POPPY) sim --threads 1 -nospecify -Irtl -Idv/tb $(addprefix -v ,$(IHP_CELL_MODELS)) $(MACRO_MODELS)
 
-.PHONY: gates gates-tb gates-xstart gates-upset $(addprefix gates-upset-,$(PNR_UNITS))
+.PHONY: gates gates-tb gates-xstart gates-upset $(addprefix gates-upset-,$(GATES_UPSET_UNITS))
 
 gates:
 	@status=0; \
@@ -140,14 +140,14 @@ gates-xstart: $(GATES_DIR)/tk_top_gates.v
 
 # Single-copy upsets into each routed unit, in lockstep with its RTL
 gates-upset:
-	@status=0; for unit in $(PNR_UNITS); do \
+	@status=0; for unit in $(GATES_UPSET_UNITS); do \
 		$(MAKE) --no-print-directory gates-upset-$$unit || status=1; \
 	done; exit $$status
 
-$(addprefix gates-upset-,$(PNR_UNITS)): gates-upset-%:
+$(addprefix gates-upset-,$(GATES_UPSET_UNITS)): gates-upset-%:
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "gates: no routed netlist of $*, run make pnr-$*"; exit 1; }
 	@mkdir -p $(GATES_DIR)/upset_$*
-	@$(PYTHON) syn/gates/upset_bench.py $* $(call pnr_results,$*)/6_final.v $(GATES_DIR)/upset_$*; code=$$?; \
-	if [ $$code -eq 2 ]; then exit 0; elif [ $$code -ne 0 ]; then echo "FAIL tb_upset_$*"; exit 1; fi; \
-	$(TB_RUN) tb_upset_$* $(POPPY_GATES) $(addprefix -D,$(call pnr_defines,$*)) --x-initial 0 -initreg 0 \
+	@$(PYTHON) syn/gates/upset_bench.py $* $(call pnr_results,$*)/6_final.v $(GATES_DIR)/upset_$* \
+		|| { echo "FAIL tb_upset_$*"; exit 1; }
+	@$(TB_RUN) tb_upset_$* $(POPPY_GATES) $(addprefix -D,$(call pnr_defines,$*)) --x-initial 0 -initreg 0 \
 		$(RTL_SOURCES) $(GATES_DIR)/upset_$*/$*_routed.v $(GATES_DIR)/upset_$*/tb_upset_$*.sv --top tb_upset_$*
