@@ -19,6 +19,7 @@ export SETUP_SLACK_MARGIN = 0.05
 # Aim hold repair at 0.3 ns. The extracted wires of the routed layout take up to
 # 0.07 ns of the slack that repair saw on the global routes, and 0.2 ns must remain.
 export HOLD_SLACK_MARGIN = 0.3
+export POST_CTS_TCL = $(SYN_DIR)hold_repair.tcl
 
 # Add the SRAM macros
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
