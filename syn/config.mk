@@ -16,9 +16,9 @@ export SDC_FILE = $(SYN_DIR)tk_top.sdc
 export CORNERS = slow fast
 export SETUP_SLACK_MARGIN = 0.05
 
-# Aim hold repair at 0.3 ns. The extracted wires of the routed layout take up to
-# 0.07 ns of the slack that repair saw on the global routes, and 0.2 ns must remain.
-export HOLD_SLACK_MARGIN = 0.3
+# Aim hold repair above the 0.2 ns margin, because the extracted wires of the
+# routed layout take back part of the slack that repair saw on the global routes
+export HOLD_SLACK_MARGIN = $(call pnr_hold_margin,$(UNIT))
 export POST_CTS_TCL = $(SYN_DIR)hold_repair.tcl
 
 # Add the SRAM macros

@@ -20,3 +20,7 @@ PNR_MACROS := RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
 
 # Give the layer-2 unit room for a row of its 784 um wide weight macros
 pnr_utilization = $(if $(filter tk_neuron_l2,$(1)),20,35)
+
+# Aim hold repair at 0.3 ns, and at 0.4 ns in layer 1, whose weight macro data
+# pins lose up to 0.12 ns of hold slack from the global routes to the extracted wires
+pnr_hold_margin = $(if $(filter tk_neuron_l1,$(1)),0.4,0.3)
