@@ -104,7 +104,9 @@ $(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 # Gate-level runs in poppy, four-state from unknown values, with the PDK's cell
 # models and without timing
 GATES_DIR := $(BUILD)/gates
-GATES_CASE ?= smoke
+# Run the short case by default. The flat netlist runs at about 2 cycles a
+# second in poppy, so the smoke case takes about an hour.
+GATES_CASE ?= short
 IHP_CELL_MODELS := $(IHP_STDCELL)/verilog/sg13g2_stdcell.v $(IHP_STDCELL)/verilog/sg13g2_udp.v
 POPPY_GATES = $(POPPY) sim --threads 1 -nospecify -Irtl -Idv/tb $(addprefix -v ,$(IHP_CELL_MODELS)) $(MACRO_MODELS)
 
