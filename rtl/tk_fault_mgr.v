@@ -62,12 +62,11 @@ module tk_fault_mgr (
   // Safe-mode count holds fewer than WD_LIMIT resets plus one cycle of new ones
   localparam SAFE_CNT_W = LIMIT_W + 1;
 
-  // Control state kept in one triplet: pending faults, entry edge, window timer,
-  // safe-mode count, reset count, dropped count and the safe request
+  // Control state kept in one triplet: pending faults, entry edge, safe-mode
+  // count, reset count, dropped count and the safe request
   localparam ST_PEND = 0;
   localparam ST_SAFE_SEEN = ST_PEND + N_SRC;
-  localparam ST_TIMER = ST_SAFE_SEEN + 1;
-  localparam ST_SAFE_CNT = ST_TIMER + WIN_W;
+  localparam ST_SAFE_CNT = ST_SAFE_SEEN + 1;
   localparam ST_RESETS = ST_SAFE_CNT + SAFE_CNT_W;
   localparam ST_DROPS = ST_RESETS + CNT_W;
   localparam ST_REQUEST = ST_DROPS + CNT_W;
@@ -107,32 +106,12 @@ module tk_fault_mgr (
   wire [STATE_W-1:0] state_q;
   wire [N_SRC-1:0] pending = state_q[ST_PEND+:N_SRC];
   wire safe_seen = state_q[ST_SAFE_SEEN];
-  wire [WIN_W-1:0] window_timer = state_q[ST_TIMER+:WIN_W];
   wire [SAFE_CNT_W-1:0] safe_count = state_q[ST_SAFE_CNT+:SAFE_CNT_W];
   wire [CNT_W-1:0] reset_count = state_q[ST_RESETS+:CNT_W];
   wire [CNT_W-1:0] drop_count = state_q[ST_DROPS+:CNT_W];
   wire safe_request = state_q[ST_REQUEST];
   wire [SERVE_W-1:0] serve_q;
   wire [1:0] state_mismatch;
-
-  // Return a >= b through a log-depth tree
-  function automatic at_least(input [31:0] a, input [31:0] b);
-    reg [31:0] greater;
-    reg [31:0] equal;
-    integer step;
-    integer i;
-    begin
-      greater = a & ~b;
-      equal   = ~(a ^ b);
-      for (step = 1; step < 32; step = step * 2) begin
-        for (i = 0; i + step < 32; i = i + 2 * step) begin
-          greater[i] = greater[i+step] | (equal[i+step] & greater[i]);
-          equal[i]   = equal[i+step] & equal[i];
-        end
-      end
-      at_least = greater[0] | equal[0];
-    end
-  endfunction
 
   // Add one through a log-depth carry
   function automatic [31:0] plus_one(input [31:0] a);
@@ -310,7 +289,9 @@ module tk_fault_mgr (
   wire log_uncorr;
   wire log_mismatch;
   wire log_pop = pop_i && !log_empty;
-  wire log_push = serve && (!log_full || log_pop);
+
+  // Offer every served fault, because the log takes a push when full only beside
+  // a pop, and the late pop then stays off its head select
 
   tk_log_fifo #(
       .WIDTH(ENTRY_W),
@@ -318,7 +299,7 @@ module tk_fault_mgr (
   ) u_log (
       .clk            (clk),
       .rst_n          (rst_n),
-      .push_i         (log_push),
+      .push_i         (serve),
       .push_data_i    ({time_tag_i, serve_cause, serve_unit}),
       .full_o         (log_full),
       .pop_i          (log_pop),
@@ -411,32 +392,85 @@ module tk_fault_mgr (
       .mismatch_o(up_mismatch)
   );
 
-  // Free-running window timer; a new period starts when it reads zero. The timer
-  // plus one waits in its own register, so the wrap compare starts at a flop.
-  wire [WIN_W-1:0] timer_up_q;
+  // Free-running window timer, held as the timer plus one beside a flag that the
+  // timer reads zero, so a new period starts from a flop
+  localparam CHUNK_W = 8;
+  localparam CHUNKS = WIN_W / CHUNK_W;
+
+  generate
+    if (CHUNKS * CHUNK_W != WIN_W) begin : g_bad_window
+      $error("tk_fault_mgr needs a WD_WINDOW width that is a multiple of 8");
+    end
+  endgenerate
+
+  wire [WIN_W:0] timer_q;
   wire timer_mismatch;
-  wire timer_wrap = at_least(
-      {{(32 - WIN_W) {1'b0}}, timer_up_q}, {{(32 - WIN_W) {1'b0}}, cfg_window_i}
-  );
-  /* verilator lint_off UNUSEDSIGNAL */  // the carry fills only the timer width
-  wire [31:0] timer_up_inc = plus_one({{(32 - WIN_W) {1'b0}}, timer_up_q});
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [WIN_W-1:0] timer_next = timer_wrap ? {WIN_W{1'b0}} : timer_up_q;
-  wire [WIN_W-1:0] timer_up_next = timer_wrap ? {{(WIN_W - 1) {1'b0}}, 1'b1} : timer_up_inc[WIN_W-1:0];
+  wire period_start = timer_q[WIN_W];
+  wire [WIN_W-1:0] timer_up = timer_q[WIN_W-1:0];
+
+  // Compare and step the timer in chunks of eight bits. The chunk results are
+  // kept, because synthesis otherwise trades the short tree for one ripple chain
+  // through every bit that misses the clock.
+  (* keep *)
+  wire [CHUNKS-1:0] chunk_above;
+  (* keep *)
+  wire [CHUNKS-1:1] chunk_equal;
+  (* keep *)
+  wire [CHUNKS-1:0] chunk_full;
+  (* keep *)
+  wire [WIN_W-1:0] chunk_plus_one;
+  reg timer_wrap;
+  reg [WIN_W-1:0] timer_inc;
+  reg carry_in;
+  integer chunk;
+
+  genvar c;
+  generate
+    for (c = 0; c < CHUNKS; c = c + 1) begin : g_timer_chunk
+      wire [CHUNK_W-1:0] up_part = timer_up[c*CHUNK_W+:CHUNK_W];
+      wire [CHUNK_W-1:0] window_part = cfg_window_i[c*CHUNK_W+:CHUNK_W];
+
+      // The lowest chunk also wraps on equal, so it gives at-least
+      if (c == 0) begin : g_low
+        assign chunk_above[c] = up_part >= window_part;
+      end else begin : g_high
+        assign chunk_above[c] = up_part > window_part;
+        assign chunk_equal[c] = up_part == window_part;
+      end
+      assign chunk_full[c] = &up_part;
+      assign chunk_plus_one[c*CHUNK_W+:CHUNK_W] = up_part + 1'b1;
+    end
+  endgenerate
+
+  // Wrap when the timer plus one reaches the window, and carry through full chunks
+  always @* begin
+    timer_wrap = chunk_above[0];
+    carry_in   = 1'b1;
+    timer_inc  = timer_up;
+    for (chunk = 1; chunk < CHUNKS; chunk = chunk + 1) begin
+      timer_wrap = chunk_above[chunk] | (chunk_equal[chunk] & timer_wrap);
+    end
+    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+      if (carry_in) begin
+        timer_inc[chunk*CHUNK_W+:CHUNK_W] = chunk_plus_one[chunk*CHUNK_W+:CHUNK_W];
+      end
+      carry_in = carry_in & chunk_full[chunk];
+    end
+  end
+
+  wire [WIN_W-1:0] timer_up_next = timer_wrap ? {{(WIN_W - 1) {1'b0}}, 1'b1} : timer_inc;
 
   tk_tmr_reg #(
-      .WIDTH      (WIN_W),
-      .RESET_VALUE({{(WIN_W - 1) {1'b0}}, 1'b1})
-  ) u_timer_up (
+      .WIDTH      (WIN_W + 1),
+      .RESET_VALUE({1'b1, {(WIN_W - 1) {1'b0}}, 1'b1})
+  ) u_timer (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       (timer_up_next),
-      .q_o       (timer_up_q),
+      .d_i       ({timer_wrap, timer_up_next}),
+      .q_o       (timer_q),
       .mismatch_o(timer_mismatch)
   );
-
-  wire period_start = window_timer == {WIN_W{1'b0}};
 
   // Count resets per period and request safe mode at the limit. The margin to the
   // limit is found before the timeouts arrive, so they only meet a short compare.
@@ -455,9 +489,7 @@ module tk_fault_mgr (
       .clk(clk),
       .rst_n(rst_n),
       .load_i(1'b1),
-      .d_i({
-        request_next, drop_next, resets_next, safe_count_next, timer_next, safe_mode_i, pending_next
-      }),
+      .d_i({request_next, drop_next, resets_next, safe_count_next, safe_mode_i, pending_next}),
       .q_o(state_q),
       .mismatch_o(state_mismatch[1])
   );

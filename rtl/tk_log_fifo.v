@@ -89,11 +89,13 @@ module tk_log_fifo #(
   end
 
   // Register the next head word, still coded, so the pointer vote and the entry
-  // select stay off the register read path. The pop selects between two heads
-  // that are read ahead, because it is decoded late from the APB address.
+  // select stay off the register read path. The pop is decoded late from the APB
+  // address, so both heads are read ahead with the push that each case allows,
+  // and the pop only selects between them.
   wire [ PTR_W-1:0] rd_ptr_plus = rd_ptr + 1'b1;
-  wire [CODE_W-1:0] head_stay = (do_push && wr_ptr == rd_ptr) ? push_code : mem[rd_ptr];
-  wire [CODE_W-1:0] head_step = (do_push && wr_ptr == rd_ptr_plus) ? push_code : mem[rd_ptr_plus];
+  wire              push_stay = push_i & ~full_o;
+  wire [CODE_W-1:0] head_stay = (push_stay && wr_ptr == rd_ptr) ? push_code : mem[rd_ptr];
+  wire [CODE_W-1:0] head_step = (push_i && wr_ptr == rd_ptr_plus) ? push_code : mem[rd_ptr_plus];
   reg  [CODE_W-1:0] head_code_reg;
 
   always @(posedge clk) begin

@@ -98,7 +98,7 @@ bind tk_fault_mgr tk_fault_mgr_chk u_tk_fault_mgr_chk (
     .cfg_ecc_fault_i (cfg_ecc_fault_i),
     .cfg_crc_fault_i (cfg_crc_fault_i),
     .serve           (serve),
-    .log_push        (log_push),
+    .log_push        (u_log.do_push),
     .log_full        (log_full),
     .log_pop         (log_pop),
     .grant           (grant)

@@ -9,7 +9,7 @@ module tk_fault_mgr_tb;
   localparam int RESET_CYCLES = 16;
   localparam int SETTLE_CYCLES = 128;
   localparam int DEPTH = 32;
-  localparam longint MAX_CYCLES = 200000;
+  localparam longint MAX_CYCLES = 600000;
 
   localparam int MODE_RUN = 0;
   localparam int MODE_RESET = 1;
@@ -265,6 +265,8 @@ module tk_fault_mgr_tb;
       fail($sformatf("front_inhibit %b, model %b", front_inhibit, inhibit));
     if (safe_request !== m_request)
       fail($sformatf("safe_request %b, model %b", safe_request, m_request));
+    if (u_dut.period_start !== (m_timer == 0))
+      fail($sformatf("period start %b, model timer %0d", u_dut.period_start, m_timer));
     if (int'(reset_count) != m_resets)
       fail($sformatf("reset_count %0d, model %0d", reset_count, m_resets));
     if (int'(fault_overflow) != m_drops)
@@ -346,7 +348,7 @@ module tk_fault_mgr_tb;
     int u;
     int b;
     int c;
-    u = $urandom % (NU + 1);
+    u = $urandom % (NU + 2);
     c = $urandom % 3;
     if (u == NU) begin
       b = $urandom % $bits(u_dut.u_state.copy0_reg);
@@ -354,6 +356,13 @@ module tk_fault_mgr_tb;
         0: u_dut.u_state.copy0_reg[b] = ~u_dut.u_state.copy0_reg[b];
         1: u_dut.u_state.copy1_reg[b] = ~u_dut.u_state.copy1_reg[b];
         default: u_dut.u_state.copy2_reg[b] = ~u_dut.u_state.copy2_reg[b];
+      endcase
+    end else if (u == NU + 1) begin
+      b = $urandom % $bits(u_dut.u_timer.copy0_reg);
+      case (c)
+        0: u_dut.u_timer.copy0_reg[b] = ~u_dut.u_timer.copy0_reg[b];
+        1: u_dut.u_timer.copy1_reg[b] = ~u_dut.u_timer.copy1_reg[b];
+        default: u_dut.u_timer.copy2_reg[b] = ~u_dut.u_timer.copy2_reg[b];
       endcase
     end else begin
       b = $urandom % 18;
@@ -669,6 +678,36 @@ module tk_fault_mgr_tb;
       if (!request_seen) fail("no safe request from two resets in a lengthened period");
       else $display("  ok: two resets in the lengthened period request safe mode");
       run(RESET_CYCLES + SETTLE_CYCLES + 2);
+    end
+
+    $display("phase 6e: window timer across its chunk boundaries and windows changed in mid-period");
+    cfg_limit = 4'd0;
+    begin
+      int starts_seen;
+      int windows[6] = '{257, 256, 255, 2, 1, 0};
+      foreach (windows[k]) begin
+        cfg_window = 24'(windows[k]);
+        starts_seen = 0;
+        for (int n = 0; n < 600; n++) begin
+          step();
+          if (u_dut.period_start) starts_seen++;
+        end
+        $display("  window %0d: %0d period starts in 600 cycles", windows[k], starts_seen);
+      end
+      cfg_window = 24'd65537;
+      run_to_timer(0);
+      run_to_timer(65530);
+      cfg_window = 24'd65531;
+      step();
+      if (m_timer != 0) fail("a window lowered to the timer plus one did not end the period");
+      cfg_window = 24'd70000;
+      run_to_timer(65540);
+      cfg_window = 24'd65542;
+      run_to_timer(0);
+      cfg_window = 24'd65537;
+      run_to_timer(65536);
+      run_to_timer(0);
+      $display("  ok: periods of 65,531, 65,542 and 65,537 cycles");
     end
 
     $display("phase 6d: upsets of stored log entries");
