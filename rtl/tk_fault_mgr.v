@@ -506,18 +506,20 @@ module tk_fault_mgr (
   assign fault_uncorr_o = log_uncorr;
   assign fault_irq_o = irq_enable_i && !log_empty;
 
-  // Flag every corrected triplet or log entry a cycle later
-  reg mismatch_reg;
+  // Flag every corrected triplet or log entry a cycle later, the flag's own copies included
+  wire flag_mismatch;
+  wire mismatch_any = |watch_mismatch || |state_mismatch || up_mismatch || timer_mismatch ||
+      log_mismatch || log_corrected || log_uncorr || flag_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mismatch_reg <= 1'b0;
-    end else begin
-      mismatch_reg <= |watch_mismatch || |state_mismatch || up_mismatch || timer_mismatch ||
-          log_mismatch || log_corrected || log_uncorr;
-    end
-  end
-
-  assign tmr_mismatch_o = mismatch_reg;
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_flag (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (mismatch_any),
+      .q_o       (tmr_mismatch_o),
+      .mismatch_o(flag_mismatch)
+  );
 
 endmodule

@@ -15,17 +15,20 @@ module tk_upset_count #(
   localparam CNT_W = `TK_UPSET_CNT_W;
 
   // Register the flags, with this block's own triplets in its group
-  wire [N_GROUPS-1:0] own_mismatch;
+  wire [  N_GROUPS:0] own_mismatch;
   wire [N_GROUPS-1:0] own_group = {{(N_GROUPS - 1) {1'b0}}, |own_mismatch} << OWN_GROUP;
-  reg  [N_GROUPS-1:0] seen_reg;
+  wire [N_GROUPS-1:0] seen;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      seen_reg <= {N_GROUPS{1'b0}};
-    end else begin
-      seen_reg <= mismatch_i | own_group;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(N_GROUPS)
+  ) u_seen (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (mismatch_i | own_group),
+      .q_o       (seen),
+      .mismatch_o(own_mismatch[N_GROUPS])
+  );
 
   // Count every cycle with a mismatch
   genvar g;
@@ -37,7 +40,7 @@ module tk_upset_count #(
       ) u_count (
           .clk       (clk),
           .rst_n     (rst_n),
-          .inc_i     (seen_reg[g]),
+          .inc_i     (seen[g]),
           .count_o   (count_o[g*CNT_W+:CNT_W]),
           .mismatch_o(own_mismatch[g])
       );

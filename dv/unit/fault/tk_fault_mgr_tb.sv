@@ -348,7 +348,7 @@ module tk_fault_mgr_tb;
     int u;
     int b;
     int c;
-    u = $urandom % (NU + 2);
+    u = $urandom % (NU + 3);
     c = $urandom % 3;
     if (u == NU) begin
       b = $urandom % $bits(u_dut.u_state.copy0_reg);
@@ -363,6 +363,12 @@ module tk_fault_mgr_tb;
         0: u_dut.u_timer.copy0_reg[b] = ~u_dut.u_timer.copy0_reg[b];
         1: u_dut.u_timer.copy1_reg[b] = ~u_dut.u_timer.copy1_reg[b];
         default: u_dut.u_timer.copy2_reg[b] = ~u_dut.u_timer.copy2_reg[b];
+      endcase
+    end else if (u == NU + 2) begin
+      case (c)
+        0: u_dut.u_flag.copy0_reg = ~u_dut.u_flag.copy0_reg;
+        1: u_dut.u_flag.copy1_reg = ~u_dut.u_flag.copy1_reg;
+        default: u_dut.u_flag.copy2_reg = ~u_dut.u_flag.copy2_reg;
       endcase
     end else begin
       b = $urandom % 18;

@@ -4,7 +4,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 
 FAULT_TESTS := fault_mgr fault_mgr_random
-TESTS += $(FAULT_TESTS)
+TESTS += $(FAULT_TESTS) upset_count
 
 FAULT_SEED_fault_mgr := 1
 FAULT_SEED_fault_mgr_random := 20071
@@ -38,3 +38,28 @@ $(addprefix test-,$(FAULT_TESTS)): test-%: $(BUILD)/fault/tb/Vtb_fault
 
 # Build the shared simulator once before the parallel runs
 PREBUILD += $(BUILD)/fault/tb/Vtb_fault
+
+# Upset counts by group, with flips into their own triplets
+UPSET_COUNT_RTL := rtl/tk_upset_count.v rtl/tk_counters_count.v rtl/tk_tmr_reg.v
+UPSET_COUNT_TB := dv/unit/fault/tk_upset_count_tb.sv dv/checkers/tk_tmr_reg_chk.sv
+
+$(BUILD)/fault/upset_tb/Vtb_upset_count: $(UPSET_COUNT_RTL) $(UPSET_COUNT_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building the upset count testbench in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl \
+		--top-module tk_upset_count_tb --Mdir $(@D)/obj -o ../Vtb_upset_count -j 4 $(COV_VFLAGS) \
+		$(UPSET_COUNT_RTL) $(UPSET_COUNT_TB) > $(@D)/build.log 2>&1 \
+		|| (tail -n 30 $(@D)/build.log; echo "FAIL upset_count: build failed"; exit 1)
+
+.PHONY: test-upset_count
+test-upset_count: $(BUILD)/fault/upset_tb/Vtb_upset_count
+	@mkdir -p $(BUILD)/fault/upset_count
+	@cd $(BUILD)/fault/upset_count && ../upset_tb/Vtb_upset_count +name=upset_count +seed=5 +verilator+rand+reset+2 \
+		+verilator+seed+5 +verilator+quiet $(call cov_file,upset_count) > run.log 2>&1; status=$$?; \
+		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
+		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
+		if [ "$$last" = "PASS upset_count" ] && [ $$status -eq 0 ]; then exit 0; fi; \
+		case "$$last" in "FAIL upset_count"*) ;; *) echo "FAIL upset_count: simulator ended without a verdict (exit $$status)";; esac; \
+		exit 1
+
+PREBUILD += $(BUILD)/fault/upset_tb/Vtb_upset_count
