@@ -1,14 +1,16 @@
 # Synthesis of the shipped build
 #
 # Words: output folder, constraints, technology LEF, file list, expected macro
-# counts (NAME:COUNT,..), then the Liberty files with the macros last.
+# counts (NAME:COUNT,..), the unit instances of the top (NAME,..), then the
+# Liberty files with the macros last.
 
-if {[llength $argv] < 6} {
-    puts stderr "synth: expected OUT_DIR SDC TECH_LEF FILE_LIST MACRO_COUNTS LIB.."
+if {[llength $argv] < 7} {
+    puts stderr "synth: expected OUT_DIR SDC TECH_LEF FILE_LIST MACRO_COUNTS UNITS LIB.."
     exit 2
 }
-lassign $argv out_dir sdc_file tech_lef file_list macro_counts
-set libs [lrange $argv 5 end]
+lassign $argv out_dir sdc_file tech_lef file_list macro_counts unit_list
+set units [split $unit_list ,]
+set libs [lrange $argv 6 end]
 set top tk_top
 file mkdir $out_dir
 set netlist $out_dir/$top.v
@@ -166,42 +168,76 @@ while {[gets $handle line] >= 0} {
 }
 close $handle
 
-# Sort the endpoints by the unit that holds them
+# Sort the endpoints by the unit instance that holds them. A unit inside a
+# generate scope of the top (g_link[5].u_link_rx) counts as that unit, and every
+# other endpoint, the ports included, as the glue of the top.
+proc unit_of {pin units} {
+    if {[string first / $pin] < 0} {
+        return glue
+    }
+    set path [split [lindex [split $pin /] 0] .]
+    foreach part [lrange $path 0 1] {
+        regsub {\[[0-9]+\]$} $part {} part
+        if {[lsearch -exact $units $part] >= 0} {
+            return $part
+        }
+    }
+    return glue
+}
+
 array set unit_worst {}
 array set unit_failing {}
 array set unit_count {}
 set endpoints 0
+set unparsed 0
+set line_number 0
 set handle [open $out_dir/endpoints.rpt r]
 while {[gets $handle line] >= 0} {
-    if {![regexp {^Endpoint (\S+), slack (\S+)(, from (\S+))?} $line -> pin slack -> from]} {
+    incr line_number
+    if {[string trim $line] eq ""} {
+        continue
+    }
+    if {![regexp {^Endpoint (\S+), slack (\S+)(, from (\S+))?$} $line -> pin slack -> from]
+        || ![string is double -strict $slack]} {
+        incr unparsed
+        if {$unparsed <= 5} {
+            fail "endpoints.rpt line $line_number cannot be parsed: $line"
+        }
         continue
     }
     incr endpoints
-    if {[string first / $pin] < 0} {
-        set unit ports
-    } else {
-        set unit [lindex [split $pin ./] 0]
-        regexp {^([^\[]+)\[} $unit -> unit
-    }
+    set unit [unit_of $pin $units]
     incr unit_count($unit)
     if {$slack < 0} {
         incr unit_failing($unit)
     }
-    if {![info exists unit_worst($unit)]} {
-        set unit_worst($unit) [list $slack $pin $from]
+    if {![info exists unit_worst($unit)] || $slack < [lindex $unit_worst($unit) 0]} {
+        set unit_worst($unit) [list $slack $pin]
     }
 }
 close $handle
+if {$unparsed > 5} {
+    fail "[expr {$unparsed - 5}] more lines of endpoints.rpt cannot be parsed"
+}
 if {$endpoints == 0} {
     fail "no timed endpoint in endpoints.rpt"
 }
+foreach unit [concat $units glue] {
+    if {![info exists unit_worst($unit)]} {
+        fail "no timed endpoint of $unit in endpoints.rpt"
+    }
+}
 
-# Write the worst path of every unit and count its logic levels
+# Write the worst path of every unit, and read its start point and logic levels
+# back from the path report
 set handle [open $out_dir/units.rpt w]
 set unit_lines {}
-foreach unit [lsort [array names unit_worst]] {
-    lassign $unit_worst($unit) slack pin from
-    if {$unit eq "ports"} {
+foreach unit [concat $units glue] {
+    if {![info exists unit_worst($unit)]} {
+        continue
+    }
+    lassign $unit_worst($unit) slack pin
+    if {[string first / $pin] < 0} {
         set target [get_ports $pin]
     } else {
         set target [get_pins -hierarchical $pin]
@@ -210,14 +246,33 @@ foreach unit [lsort [array names unit_worst]] {
     set path_handle [open $out_dir/path.tmp r]
     set path [read $path_handle]
     close $path_handle
-    set levels [expr {[regexp -all -line { -> } $path] - ($from eq "" ? 0 : 1)}]
+    if {![regexp -line {^Startpoint (\S+?)(/CLK)?,} $path -> start]
+        || ![regexp -line {^\s+(-?[0-9.]+)\s+slack } $path -> path_slack]} {
+        fail "the worst path of $unit ($pin) cannot be parsed"
+        set start ?
+        set path_slack $slack
+    } elseif {abs($path_slack - $slack) > 0.0005} {
+        fail "the worst path of $unit has slack $path_slack, endpoints.rpt gives $slack"
+    }
+    set levels [regexp -all -line { -> } $path]
+    if {[regexp {/CLK -> } $path]} {
+        incr levels -1
+    }
     set failing [expr {[info exists unit_failing($unit)] ? $unit_failing($unit) : 0}]
-    lappend unit_lines [format "%-16s %9s %6d %9d/%-7d %s <- %s" $unit $slack $levels $failing $unit_count($unit) $pin $from]
+    regsub {/[A-Z]+$} $pin {} end
+    lappend unit_lines [format "%-14s %9s %6d %7d/%-7d %s -> %s" $unit $slack $levels $failing \
+        $unit_count($unit) $start $end]
     puts $handle "Unit $unit: worst slack $slack, $levels logic levels, $failing of $unit_count($unit) endpoints failing"
     puts $handle $path
+    if {$slack < 0} {
+        fail "$unit misses the clock by [expr {-$slack}] ns at $failing endpoints, worst from $start to $end"
+    }
 }
 close $handle
 file delete $out_dir/path.tmp
+if {[string is double -strict $wns] && $wns < 0} {
+    fail "the worst setup slack of $top is $wns ns"
+}
 
 # Print the summary
 set handle [open $out_dir/summary.rpt w]
@@ -234,7 +289,7 @@ foreach channel [list stdout $handle] {
     puts $channel [format "  %-28s %d registers, %d bits, %d without three flip-flops" "triplicated" \
         [array size per_register] [array size copies] $bad_bits]
     puts $channel [format "  %-28s %d joined, %d constant or unread" "copy bits without a cell" $joined $constant]
-    puts $channel "  worst setup path by unit (unit, slack, levels, failing/endpoints, end <- start):"
+    puts $channel "  worst setup path by unit (unit, slack ns, levels, failing/endpoints, start -> end):"
     foreach line $unit_lines {
         puts $channel "    $line"
     }

@@ -55,6 +55,8 @@ IHP_TECH_LEF := $(IHP_STDCELL)/lef/sg13g2_tech.lef
 SRAM_SLOW_LIBS := $(foreach m,$(SRAM_MACROS),$(IHP_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
 # 80 weight memories, the shadow set and the three coded words of the rate memory
 SYN_MACRO_COUNTS := RM_IHPSG13_1P_64x64_c2_bm_bist:80,RM_IHPSG13_1P_512x64_c2_bm_bist:1,RM_IHPSG13_2P_256x32_c2_bm_bist:3
+# Unit instances of the top whose worst paths are reported; the rest is glue
+SYN_UNITS := u_input_cond,u_link_rx,u_health_mon,u_coinc,u_spike_enc,u_neuron_l1,u_neuron_l2,u_trigger,u_counters,u_evt_out,u_fault_mgr,u_cfg
 
 .PHONY: synth
 
@@ -62,7 +64,7 @@ synth:
 	@mkdir -p $(SYN_OUT)
 	@echo "synth: synthesizing $(TOP) at the slow corner into $(SYN_OUT)"
 	$(GATESYN) tools/synth.tcl $(SYN_OUT) $(SYN_SDC) $(IHP_TECH_LEF) $(RTL_F) \
-		$(SYN_MACRO_COUNTS) $(IHP_SLOW_LIB) $(SRAM_SLOW_LIBS) 2>&1 | tee $(SYN_OUT)/synth.log; \
+		$(SYN_MACRO_COUNTS) $(SYN_UNITS) $(IHP_SLOW_LIB) $(SRAM_SLOW_LIBS) 2>&1 | tee $(SYN_OUT)/synth.log; \
 		test $${PIPESTATUS[0]} -eq 0
 
 # Refuse to run when a team tool is missing
