@@ -285,7 +285,9 @@ module tk_fault_mgr (
   wire log_empty;
   wire [LEVEL_W-1:0] log_level;
   wire [ENTRY_W-1:0] log_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // corrected entries are not counted
   wire log_corrected;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire log_uncorr;
   wire log_mismatch;
   wire log_pop = pop_i && !log_empty;
@@ -506,10 +508,11 @@ module tk_fault_mgr (
   assign fault_uncorr_o = log_uncorr;
   assign fault_irq_o = irq_enable_i && !log_empty;
 
-  // Flag every corrected triplet or log entry a cycle later, the flag's own copies included
+  // Flag every triplet disagreement a cycle later, the flag's own copies included.
+  // Log entries are coded words, which the specification counts nowhere.
   wire flag_mismatch;
   wire mismatch_any = |watch_mismatch || |state_mismatch || up_mismatch || timer_mismatch ||
-      log_mismatch || log_corrected || log_uncorr || flag_mismatch;
+      log_mismatch || flag_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(1)

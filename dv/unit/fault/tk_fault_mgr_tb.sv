@@ -745,8 +745,9 @@ module tk_fault_mgr_tb;
       run(1);
       pop_permille = 0;
       run(3);
-      if (mismatch_edges - edges_before != 2)
-        fail($sformatf("%0d mismatch pulses for two corrupted entries", mismatch_edges - edges_before));
+      if (mismatch_edges != edges_before)
+        fail($sformatf("%0d mismatch pulses for two corrupted entries, which count nowhere",
+                       mismatch_edges - edges_before));
       pop_permille = 1000;
       run(60);
     end
