@@ -909,11 +909,13 @@ flags, the staged and active masks, the request and every stage of the visit
 pipeline are triplicated, and a single upset in them is corrected by the vote.
 Each readout has three words in the rate memory, each SEC-DED protected: the
 window count with its incomplete mark, the last count, and the high time. The
-code of each word also covers the readout's index, which is not stored, and the
-high-time word holds the parity of the sweep that wrote it. A visit corrects a
-single-bit error and writes the word back corrected. A word whose decoded index
-differs from the visited readout was written to the wrong address and counts
-as uncorrectable. A record whose sweep parity is not that of the previous sweep
+codes of the count and the last count also cover the readout's index, which
+they do not store. The high-time word stores the index and the parity of the
+sweep that wrote it under its own code. A visit corrects a single-bit error and
+writes the word back corrected. A word whose decoded index differs from the
+visited readout was written to the wrong address and counts as uncorrectable,
+and a high-time word that holds another readout's index makes all three words
+of the record uncorrectable. A record whose sweep parity is not that of the previous sweep
 was never rewritten, and all three of its words count as uncorrectable, except
 at the first visit after a local reset, where a visit lost in the reset leaves
 such a record. A visit that reads an uncorrectable word changes no flag through

@@ -47,7 +47,9 @@ module tk_health_log #(
   wire log_full;
   wire log_empty;
   wire [LEVEL_W-1:0] log_level;
+  /* verilator lint_off UNUSEDSIGNAL */  // corrected entries are not counted
   wire log_corrected;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire log_uncorr;
   wire fifo_mismatch;
   wire log_pop = pop_i && !log_empty;
@@ -92,7 +94,6 @@ module tk_health_log #(
   assign level_o = log_level;
   assign overflow_o = log_overflow;
   assign uncorr_o = log_uncorr;
-  assign mismatch_o = entry_mismatch || fifo_mismatch || overflow_mismatch || log_corrected ||
-      log_uncorr;
+  assign mismatch_o = entry_mismatch || fifo_mismatch || overflow_mismatch;
 
 endmodule

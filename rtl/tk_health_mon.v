@@ -232,7 +232,6 @@ module tk_health_mon #(
   wire [COUNT_DATA_W-1:0] dec_count;
   wire [RATE_W-1:0] dec_last;
   wire [HIGH_W-1:0] dec_high;
-  wire [2:0] dec_single;
   wire [2:0] dec_double;
   wire dec_stale;
   wire ram_wr_en;
@@ -251,7 +250,6 @@ module tk_health_mon #(
       .count_o     (dec_count),
       .last_o      (dec_last),
       .high_o      (dec_high),
-      .single_err_o(dec_single),
       .double_err_o(dec_double),
       .stale_o     (dec_stale),
       .wr_en_i     (ram_wr_en),
@@ -389,8 +387,7 @@ module tk_health_mon #(
   localparam AD_COUNT = AD_TIME + TAG_W;
   localparam AD_PREV_LAST = AD_COUNT + COUNT_DATA_W;
   localparam AD_HIGH = AD_PREV_LAST + RATE_W;
-  localparam AD_SINGLE = AD_HIGH + HIGH_W;
-  localparam AD_DOUBLE = AD_SINGLE + 3;
+  localparam AD_DOUBLE = AD_HIGH + HIGH_W;
   localparam AD_STALE = AD_DOUBLE + 3;
   localparam ADD_W = AD_STALE + 1;
 
@@ -406,7 +403,6 @@ module tk_health_mon #(
       .d_i({
         dec_stale,
         dec_double,
-        dec_single,
         dec_high,
         dec_last,
         dec_count,
@@ -445,7 +441,6 @@ module tk_health_mon #(
   wire word_incomplete = add_q[AD_COUNT+RATE_W];
   wire [RATE_W-1:0] word_last = add_q[AD_PREV_LAST+:RATE_W];
   wire [HIGH_W-1:0] word_high = add_q[AD_HIGH+:HIGH_W];
-  wire [2:0] word_single = add_q[AD_SINGLE+:3];
   wire [2:0] word_double = add_q[AD_DOUBLE+:3];
   wire word_stale = add_q[AD_STALE];
 
@@ -502,9 +497,7 @@ module tk_health_mon #(
   wire [HIGH_W-1:0] add_high = (add_all_high_reg && !add_cold) ? add_high_step : {HIGH_W{1'b0}};
   wire [RATE_W-1:0] add_last = (add_cold || last_bad) ? {RATE_W{1'b0}} : word_last;
 
-  // Note a corrected or uncorrectable word, for the mismatch flag
   wire add_valid_reg;
-  wire add_ecc_event = add_valid_reg && !add_cold && (|word_single || |word_double || record_stale);
 
   // Classification stage, triplicated
   localparam CL_IDX = 0;
@@ -701,19 +694,25 @@ module tk_health_mon #(
   // Beat every 32 cycles while the sweep is in step
   assign heartbeat_o = valid_q[2];
 
-  // Flag every corrected triplet, rate word or log entry a cycle later
-  reg mismatch_reg;
+  // Flag a disagreement of any triplet a cycle later. The flag is a triplet itself, so one
+  // upset of it cannot step UPSET_COUNT, and its own disagreement joins the next flag.
+  wire mismatch_q;
+  wire mismatch_self;
+  wire mismatch_next = sweep_mismatch || control_mismatch || front_mismatch || read_mismatch ||
+      |ro_mismatch || staged_mismatch || add_mismatch || class_mismatch || valid_mismatch ||
+      automask_mismatch || request_mismatch || log_mismatch || mismatch_self;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mismatch_reg <= 1'b0;
-    end else begin
-      mismatch_reg <= sweep_mismatch || control_mismatch || front_mismatch || read_mismatch ||
-          |ro_mismatch || staged_mismatch || add_mismatch || class_mismatch || valid_mismatch ||
-          automask_mismatch || request_mismatch || log_mismatch || add_ecc_event;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_mismatch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (mismatch_next),
+      .q_o       (mismatch_q),
+      .mismatch_o(mismatch_self)
+  );
 
-  assign tmr_mismatch_o = mismatch_reg;
+  assign tmr_mismatch_o = mismatch_q;
 
 endmodule

@@ -12,7 +12,6 @@ module tk_health_rate #(
     output [24:0] count_o,
     output [23:0] last_o,
     output [15:0] high_o,
-    output [2:0] single_err_o,
     output [2:0] double_err_o,
     output stale_o,
 
@@ -27,10 +26,11 @@ module tk_health_rate #(
 
   `include "tk_secded_width.vh"
 
-  // Each word is SEC-DED coded in its own 32-bit slice of the memory. The code also covers
-  // the readout index, which is not stored, so a word written to the wrong address reads
-  // as uncorrectable. The high-time word carries the parity of the sweep that wrote it, so
-  // a write-back that never happened leaves a word that reads as stale.
+  // Each word is SEC-DED coded in its own 32-bit slice of the memory. The codes of the count
+  // and the last count also cover the readout index, which they do not store. The high-time
+  // word stores the index and the parity of the sweep that wrote it under its own code, so a
+  // record of another readout, from a misplaced write or from the bypass of the RAM wrapper,
+  // always reads as uncorrectable, and a write-back that never happened reads as stale.
   localparam INDEX_W = 8;
   localparam COUNT_W = 25;
   localparam LAST_W = 24;
@@ -40,7 +40,7 @@ module tk_health_rate #(
   localparam HIGH_CHK_W = tk_secded_chk_w(HIGH_W + INDEX_W);
   localparam COUNT_CODE_W = COUNT_W + COUNT_CHK_W;
   localparam LAST_CODE_W = LAST_W + LAST_CHK_W;
-  localparam HIGH_CODE_W = HIGH_W + HIGH_CHK_W;
+  localparam HIGH_CODE_W = HIGH_W + INDEX_W + HIGH_CHK_W;
   localparam SLICE_W = 32;
   localparam COUNT_LSB = 0;
   localparam LAST_LSB = SLICE_W;
@@ -49,8 +49,8 @@ module tk_health_rate #(
 
   // Encode the write-back with its index, and store the data and check bits
   wire [COUNT_CODE_W+INDEX_W-1:0] wr_count_full;
-  wire [ LAST_CODE_W+INDEX_W-1:0] wr_last_full;
-  wire [ HIGH_CODE_W+INDEX_W-1:0] wr_high_full;
+  wire [LAST_CODE_W+INDEX_W-1:0] wr_last_full;
+  wire [HIGH_CODE_W-1:0] wr_high_code;
 
   tk_secded_enc #(
       .DATA_W(COUNT_W + INDEX_W)
@@ -70,17 +70,14 @@ module tk_health_rate #(
       .DATA_W(HIGH_W + INDEX_W)
   ) u_high_enc (
       .data_i({wr_sweep_i, wr_high_i, wr_index_i}),
-      .code_o(wr_high_full)
+      .code_o(wr_high_code)
   );
 
   wire [COUNT_CODE_W-1:0] wr_count_code = wr_count_full[COUNT_CODE_W+INDEX_W-1:INDEX_W];
   wire [LAST_CODE_W-1:0] wr_last_code = wr_last_full[LAST_CODE_W+INDEX_W-1:INDEX_W];
-  wire [HIGH_CODE_W-1:0] wr_high_code = wr_high_full[HIGH_CODE_W+INDEX_W-1:INDEX_W];
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the index bits of the codes are not stored
-  wire [3*INDEX_W-1:0] unused_index = {
-    wr_count_full[INDEX_W-1:0], wr_last_full[INDEX_W-1:0], wr_high_full[INDEX_W-1:0]
-  };
+  /* verilator lint_off UNUSEDSIGNAL */  // the index bits of these two codes are not stored
+  wire [2*INDEX_W-1:0] unused_index = {wr_count_full[INDEX_W-1:0], wr_last_full[INDEX_W-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [WORD_W-1:0] wr_data;
@@ -127,12 +124,17 @@ module tk_health_rate #(
   wire [HIGH_W+INDEX_W-1:0] high_data;
   wire [2:0] code_double;
 
+  // Corrected words need no flag, because the visit writes them back corrected
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] code_single;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   tk_secded_dec #(
       .DATA_W(COUNT_W + INDEX_W)
   ) u_count_dec (
       .code_i      ({count_code[COUNT_CODE_W-1:COUNT_W], count_code[COUNT_W-1:0], rd_index_i}),
       .data_o      (count_data),
-      .single_err_o(single_err_o[0]),
+      .single_err_o(code_single[0]),
       .double_err_o(code_double[0])
   );
 
@@ -141,23 +143,26 @@ module tk_health_rate #(
   ) u_last_dec (
       .code_i      ({last_code[LAST_CODE_W-1:LAST_W], last_code[LAST_W-1:0], rd_index_i}),
       .data_o      (last_data),
-      .single_err_o(single_err_o[1]),
+      .single_err_o(code_single[1]),
       .double_err_o(code_double[1])
   );
 
   tk_secded_dec #(
       .DATA_W(HIGH_W + INDEX_W)
   ) u_high_dec (
-      .code_i      ({high_code[HIGH_CODE_W-1:HIGH_W], high_code[HIGH_W-1:0], rd_index_i}),
+      .code_i      (high_code),
       .data_o      (high_data),
-      .single_err_o(single_err_o[2]),
+      .single_err_o(code_single[2]),
       .double_err_o(code_double[2])
   );
 
-  // An error that the code places in the index means the word belongs to another readout
-  assign double_err_o[0] = code_double[0] || (count_data[INDEX_W-1:0] != rd_index_i);
-  assign double_err_o[1] = code_double[1] || (last_data[INDEX_W-1:0] != rd_index_i);
-  assign double_err_o[2] = code_double[2] || (high_data[INDEX_W-1:0] != rd_index_i);
+  // A stored index of another readout makes the whole record uncorrectable. An error that
+  // a code places in an implied index means that word belongs to another readout.
+  wire foreign = high_data[INDEX_W-1:0] != rd_index_i;
+
+  assign double_err_o[0] = code_double[0] || foreign || (count_data[INDEX_W-1:0] != rd_index_i);
+  assign double_err_o[1] = code_double[1] || foreign || (last_data[INDEX_W-1:0] != rd_index_i);
+  assign double_err_o[2] = code_double[2] || foreign;
   assign count_o = count_data[INDEX_W+:COUNT_W];
   assign last_o = last_data[INDEX_W+:LAST_W];
   assign high_o = high_data[INDEX_W+:HIGH_W-1];

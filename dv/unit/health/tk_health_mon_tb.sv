@@ -186,8 +186,9 @@ module tk_health_mon_tb;
   int reads_checked;
   int log_entries_checked;
   int upsets_done;
-  int mismatch_edges;
-  bit mismatch_last;
+  int mismatch_cycles;
+  bit mismatch_due[longint];
+  bit mismatch_checks = 0;
 
   function automatic int ovr(int r);
     return int'(cfg_override[2*r+:2]);
@@ -537,13 +538,23 @@ module tk_health_mon_tb;
     drive_read();
     #1;
     if (heartbeat) beats_seen++;
-    if (tmr_mismatch && !mismatch_last) mismatch_edges++;
-    mismatch_last = tmr_mismatch;
     if (!checks_off) begin
       check_outputs();
       check_read();
       check_heartbeat();
+      check_mismatch();
     end
+  endtask
+
+  // The mismatch output is high exactly in the cycle after each triplet flip
+  task automatic check_mismatch();
+    bit due;
+    if (!rst_n || !mismatch_checks) return;
+    due = mismatch_due.exists(cycle);
+    if (due) mismatch_due.delete(cycle);
+    if (tmr_mismatch) mismatch_cycles++;
+    if (tmr_mismatch !== due)
+      fail($sformatf("tmr_mismatch %b, expected %b", tmr_mismatch, due));
   endtask
 
   // The sweep beats at least every 64 cycles outside reset
@@ -583,8 +594,10 @@ module tk_health_mon_tb;
   task automatic upset_triplet();
     int c;
     int which;
+    bit mismatch_before;
     c = $urandom % 3;
-    which = $urandom % 16;
+    which = $urandom % 17;
+    mismatch_before = tmr_mismatch;
     case (which)
       0: `TK_FLIP(u_dut.u_sweep)
       1: `TK_FLIP(u_dut.u_control)
@@ -601,8 +614,29 @@ module tk_health_mon_tb;
       12: `TK_FLIP(u_dut.g_ro[RO_STUCK].u_ro.u_state)
       13: `TK_FLIP(u_dut.g_ro[RO_DEAD].u_ro.u_state)
       14: `TK_FLIP(u_dut.g_ro[100].u_ro.u_state)
+      15: `TK_FLIP(u_dut.u_mismatch)
       default: `TK_FLIP(u_dut.u_automask)
     endcase
+    #1;
+    if (tmr_mismatch !== mismatch_before) fail("one flipped copy changed tmr_mismatch at once");
+    mismatch_due[cycle+1] = 1'b1;
+    upsets_done++;
+  endtask
+
+  // Flip bypass_reg of the RAM wrapper after the memory read of readout r, so the visit of r
+  // reads the record in the bypass register, which belongs to another readout
+  task automatic upset_bypass(int r);
+    int wrong;
+    wrong = int'(u_dut.u_rate.u_rate_ram.g_macro.wr_addr_reg);
+    step();
+    if (u_dut.u_rate.u_rate_ram.g_macro.bypass_reg)
+      fail($sformatf("the sweep read of readout %0d took the bypass", r));
+    u_dut.u_rate.u_rate_ram.g_macro.bypass_reg = 1'b1;
+    $display("  bypass set at the read of readout %0d, which now reads the record of readout %0d",
+             r, wrong);
+    m_count_bad[r] = 1;
+    m_last_bad[r]  = 1;
+    m_high_bad[r]  = 1;
     upsets_done++;
   endtask
 
@@ -611,7 +645,7 @@ module tk_health_mon_tb;
     int width;
     int b0;
     int b1;
-    width = (s == 0) ? 32 : (s == 1) ? 31 : 23;
+    width = (s == 0) ? 32 : 31;
     while ((cycle % longint'(SWEEP)) != longint'((r + 128) % SWEEP)) step();
     b0 = $urandom % width;
     b1 = (b0 + 1 + ($urandom % (width - 1))) % width;
@@ -717,6 +751,7 @@ module tk_health_mon_tb;
     rst_n = 1'b0;
     run(6);
     rst_n = 1'b1;
+    mismatch_checks = 1;
 
     $display("phase 1: three windows of directed and random rates");
     run(3 * WINDOW_CYCLES);
@@ -847,7 +882,43 @@ module tk_health_mon_tb;
       pop_permille = 300;
     end
 
-    $display("phase 5c: HM_WINDOW changes in mid-sweep and at a sweep end");
+    $display("phase 5c: bypass upset at a first visit after a local reset");
+    read_enable = 0;
+    while (read_busy) step();
+    begin
+      int target_ro;
+      bit bad_seen;
+      local_rst = 1'b1;
+      run(16);
+      local_rst = 1'b0;
+      // Pick a read whose bypass record differs from the visited readout in three index bits
+      target_ro = -1;
+      for (int k = 0; k < 200 && target_ro < 0; k++) begin
+        step();
+        if (u_dut.sweep_slot && u_dut.ram_rd_en &&
+            $countones(u_dut.ram_rd_addr ^ u_dut.u_rate.u_rate_ram.g_macro.wr_addr_reg) >= 3)
+          target_ro = int'(u_dut.ram_rd_addr);
+      end
+      if (target_ro < 0) fail("no read with a record three index bits away");
+      else begin
+        upset_bypass(target_ro);
+        bad_seen = 0;
+        for (int k = 0; k < 8; k++) begin
+          step();
+          if (u_dut.add_valid_reg && int'(u_dut.add_idx_reg) == target_ro &&
+              u_dut.add_fresh_reg && u_dut.count_bad && u_dut.last_bad && u_dut.high_bad)
+            bad_seen = 1;
+        end
+        if (!bad_seen) fail($sformatf("the bypassed record of readout %0d was not uncorrectable",
+                                      target_ro));
+        else $display("  ok: the first visit of readout %0d read its record as uncorrectable",
+                      target_ro);
+      end
+      read_enable = 1;
+      run(2 * WINDOW_CYCLES);
+    end
+
+    $display("phase 5d: HM_WINDOW changes in mid-sweep and at a sweep end");
     while (m_sweep != 6 || (cycle % longint'(SWEEP)) != 100) step();
     cfg_window = 16'(m_sweep - 1);
     $display("  window %0d at sweep %0d, phase 100", cfg_window, m_sweep);
@@ -865,6 +936,7 @@ module tk_health_mon_tb;
       run(500 + ($urandom % 500));
       bit_index = 8'($urandom % N_RO);
       u_dut.u_automask.copy1_reg[bit_index] = ~u_dut.u_automask.copy1_reg[bit_index];
+      mismatch_due[cycle+1] = 1'b1;
       upsets_done++;
     end
     run(WINDOW_CYCLES);
@@ -884,24 +956,29 @@ module tk_health_mon_tb;
     for (int r = N_DIRECTED; r < N_RO; r++) cfg_override[2*r+:2] = 2'd0;
     cfg_automask_en = 1'b1;
     begin
-      int edges_before;
+      int cycles_before;
       int upsets_before;
-      edges_before = mismatch_edges;
+      cycles_before = mismatch_cycles;
       upsets_before = upsets_done;
-      for (int k = 0; k < 60; k++) begin
+      for (int k = 0; k < 80; k++) begin
         run(60 + ($urandom % 200));
         upset_triplet();
       end
+      run(2);
+      if (mismatch_cycles - cycles_before != upsets_done - upsets_before)
+        fail($sformatf("%0d mismatch cycles for %0d triplet flips", mismatch_cycles - cycles_before,
+                       upsets_done - upsets_before));
+      else $display("  ok: %0d triplet flips corrected, one mismatch cycle each",
+                    upsets_done - upsets_before);
       // One word at a time, so every flip meets its visit before the next
+      cycles_before = mismatch_cycles;
       for (int k = 0; k < 40; k++) begin
         upset_rate($urandom % N_RO, $urandom % 3, 1);
         run(SWEEP);
       end
-      if (mismatch_edges - edges_before != upsets_done - upsets_before)
-        fail($sformatf("%0d mismatch pulses for %0d single upsets", mismatch_edges - edges_before,
-                       upsets_done - upsets_before));
-      else $display("  ok: %0d single upsets corrected, one mismatch pulse each",
-                    upsets_done - upsets_before);
+      if (mismatch_cycles != cycles_before)
+        fail($sformatf("%0d mismatch cycles for corrected rate words", mismatch_cycles - cycles_before));
+      else $display("  ok: 40 corrected rate words, no mismatch cycle");
     end
     begin
       bit unmasked;
