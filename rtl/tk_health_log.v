@@ -74,10 +74,21 @@ module tk_health_log #(
       .mismatch_o     (fifo_mismatch)
   );
 
-  // Count dropped entries, saturating
+  // Count dropped entries, saturating. The count plus one is held in a triplet of its own,
+  // stepped by one or two with the count, so the carry chain stays off the late pop.
+  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+
   wire [CNT_W-1:0] log_overflow;
+  wire [CNT_W-1:0] overflow_inc;
   wire overflow_mismatch;
-  wire overflow_step = log_drop && (log_overflow != {CNT_W{1'b1}});
+  wire overflow_inc_mismatch;
+  wire overflow_step = log_drop && (log_overflow != CNT_MAX);
+  wire [CNT_W:0] overflow_plus_one = {1'b0, log_overflow} + {{CNT_W{1'b0}}, 1'b1};
+  wire [CNT_W:0] overflow_plus_two = {1'b0, log_overflow} + {{(CNT_W - 1) {1'b0}}, 2'd2};
+  wire [CNT_W-1:0] overflow_inc_one =
+      overflow_plus_one[CNT_W] ? CNT_MAX : overflow_plus_one[CNT_W-1:0];
+  wire [CNT_W-1:0] overflow_inc_two =
+      overflow_plus_two[CNT_W] ? CNT_MAX : overflow_plus_two[CNT_W-1:0];
 
   tk_tmr_reg #(
       .WIDTH(CNT_W)
@@ -85,15 +96,27 @@ module tk_health_log #(
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (overflow_step),
-      .d_i       (log_overflow + 16'd1),
+      .d_i       (overflow_inc),
       .q_o       (log_overflow),
       .mismatch_o(overflow_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH      (CNT_W),
+      .RESET_VALUE({{(CNT_W - 1) {1'b0}}, 1'b1})
+  ) u_overflow_inc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (overflow_step ? overflow_inc_two : overflow_inc_one),
+      .q_o       (overflow_inc),
+      .mismatch_o(overflow_inc_mismatch)
   );
 
   assign valid_o = !log_empty;
   assign level_o = log_level;
   assign overflow_o = log_overflow;
   assign uncorr_o = log_uncorr;
-  assign mismatch_o = entry_mismatch || fifo_mismatch || overflow_mismatch;
+  assign mismatch_o = entry_mismatch || fifo_mismatch || overflow_mismatch || overflow_inc_mismatch;
 
 endmodule

@@ -142,11 +142,31 @@ module tk_health_mon #(
     end
   endfunction
 
+  // Hold the sweep count plus one and plus two in their own triplet, so the carry chains
+  // stay off the reset and HM_WINDOW paths. The count changes only at a sweep end or a
+  // reset, and the next sweep end is 256 cycles away, by when both sums have caught up. The
+  // monitor reset loads the sums of a zero count in the same edge that clears the count.
+  localparam [2*WIN_W:0] SUMS_RESET = {{(WIN_W - 1) {1'b0}}, 2'd2, {(WIN_W - 1) {1'b0}}, 1'b1};
+
+  wire [2*WIN_W:0] sums_q;
+  wire [WIN_W-1:0] sweep_count_inc = sums_q[0+:WIN_W];
+  wire [WIN_W:0] sweep_count_inc2 = sums_q[WIN_W+:WIN_W+1];
+  wire sums_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH      (2 * WIN_W + 1),
+      .RESET_VALUE(SUMS_RESET)
+  ) u_sums (
+      .clk       (clk),
+      .rst_n     (!hm_rst),
+      .load_i    (1'b1),
+      .d_i       ({{1'b0, sweep_count} + {{(WIN_W - 1) {1'b0}}, 2'd2}, sweep_count + 1'b1}),
+      .q_o       (sums_q),
+      .mismatch_o(sums_mismatch)
+  );
+
   // Step the sweep counter at the sweep end and decide the next sweep with the HM_WINDOW of
-  // that cycle, so every visit of a sweep agrees. Both outcomes are compared before the
-  // reset selects one, because the reset arrives late.
-  wire [WIN_W-1:0] sweep_count_inc = sweep_count + 1'b1;
-  wire [WIN_W:0] sweep_count_inc2 = {1'b0, sweep_count} + {{(WIN_W - 1) {1'b0}}, 2'd2};
+  // that cycle, so every visit of a sweep agrees
   wire [WIN_W-1:0] sweep_count_after = window_last ? {WIN_W{1'b0}} : sweep_count_inc;
   wire window_one = cfg_window_i <= {{(WIN_W - 1) {1'b0}}, 1'b1};
   wire window_last_after = window_last ? window_one : at_least(
@@ -698,7 +718,7 @@ module tk_health_mon #(
   // upset of it cannot step UPSET_COUNT, and its own disagreement joins the next flag.
   wire mismatch_q;
   wire mismatch_self;
-  wire mismatch_next = sweep_mismatch || control_mismatch || front_mismatch || read_mismatch ||
+  wire mismatch_next = sweep_mismatch || control_mismatch || sums_mismatch || front_mismatch || read_mismatch ||
       |ro_mismatch || staged_mismatch || add_mismatch || class_mismatch || valid_mismatch ||
       automask_mismatch || request_mismatch || log_mismatch || mismatch_self;
 
