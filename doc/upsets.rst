@@ -30,7 +30,12 @@ COND           Glitch filter, holdoff and A/B merge state per readout      One f
 LINK           Byte window and frame check registers                       A frame that fails its CRC reads unknown, flagged as UNKNOWN_TOWER               Yes
 LINK           Evaluated fields after the CRC check                        One frame's tower state wrong, which can change one decision without a flag     No
 LINK           Lock flag, lock slot, expected sequence, discard count      Lock drops, and the tower reads unknown for a few frames with no fault logged   Yes
-HEALTH         Rate memory wrapper ``bypass_reg``                          Caught by the sweep parity, except at the first visit after a local reset       No
+HEALTH         Rate memory wrapper ``bypass_reg``                          At a visit, another readout's record, which its stored index marks              No
+                                                                           uncorrectable. One HM_STATUS read can return another readout's count
+                                                                           or the count from before the last visit
+HEALTH         Rate memory read register and write-back registers          A flipped bit is corrected at the visit, a misplaced write-back makes two       Yes
+                                                                           records uncorrectable, and a lost one leaves a stale record, taken as at
+                                                                           a visit lost in a local reset
 COINC          Tile and tower delay lines, taps and output registers       One tile or tower state wrong for one cycle, which can open a window            No
 COINC          Stretchers, condition stage and edge detector history       One summary bit or one opener edge wrong, changing one decision                 No
 COINC          Window t0 and summary registers of ``tk_trig_window``       The open event's t0 or summary wrong, so its decision cycle or class changes    No
