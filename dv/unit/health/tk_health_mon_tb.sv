@@ -596,7 +596,7 @@ module tk_health_mon_tb;
     int which;
     bit mismatch_before;
     c = $urandom % 3;
-    which = $urandom % 17;
+    which = $urandom % 19;
     mismatch_before = tmr_mismatch;
     case (which)
       0: `TK_FLIP(u_dut.u_sweep)
@@ -615,6 +615,8 @@ module tk_health_mon_tb;
       13: `TK_FLIP(u_dut.g_ro[RO_DEAD].u_ro.u_state)
       14: `TK_FLIP(u_dut.g_ro[100].u_ro.u_state)
       15: `TK_FLIP(u_dut.u_mismatch)
+      16: `TK_FLIP(u_dut.u_sums)
+      17: `TK_FLIP(u_dut.u_masklog.u_overflow_inc)
       default: `TK_FLIP(u_dut.u_automask)
     endcase
     #1;
