@@ -142,11 +142,31 @@ module tk_health_mon #(
     end
   endfunction
 
+  // Hold the sweep count plus one and plus two in their own triplet, so the carry chains
+  // stay off the reset and HM_WINDOW paths. The count changes only at a sweep end or a
+  // reset, and the next sweep end is 256 cycles away, by when both sums have caught up. The
+  // monitor reset loads the sums of a zero count in the same edge that clears the count.
+  localparam [2*WIN_W:0] SUMS_RESET = {{(WIN_W - 1) {1'b0}}, 2'd2, {(WIN_W - 1) {1'b0}}, 1'b1};
+
+  wire [2*WIN_W:0] sums_q;
+  wire [WIN_W-1:0] sweep_count_inc = sums_q[0+:WIN_W];
+  wire [WIN_W:0] sweep_count_inc2 = sums_q[WIN_W+:WIN_W+1];
+  wire sums_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH      (2 * WIN_W + 1),
+      .RESET_VALUE(SUMS_RESET)
+  ) u_sums (
+      .clk       (clk),
+      .rst_n     (!hm_rst),
+      .load_i    (1'b1),
+      .d_i       ({{1'b0, sweep_count} + {{(WIN_W - 1) {1'b0}}, 2'd2}, sweep_count + 1'b1}),
+      .q_o       (sums_q),
+      .mismatch_o(sums_mismatch)
+  );
+
   // Step the sweep counter at the sweep end and decide the next sweep with the HM_WINDOW of
-  // that cycle, so every visit of a sweep agrees. Both outcomes are compared before the
-  // reset selects one, because the reset arrives late.
-  wire [WIN_W-1:0] sweep_count_inc = sweep_count + 1'b1;
-  wire [WIN_W:0] sweep_count_inc2 = {1'b0, sweep_count} + {{(WIN_W - 1) {1'b0}}, 2'd2};
+  // that cycle, so every visit of a sweep agrees
   wire [WIN_W-1:0] sweep_count_after = window_last ? {WIN_W{1'b0}} : sweep_count_inc;
   wire window_one = cfg_window_i <= {{(WIN_W - 1) {1'b0}}, 1'b1};
   wire window_last_after = window_last ? window_one : at_least(
@@ -232,7 +252,6 @@ module tk_health_mon #(
   wire [COUNT_DATA_W-1:0] dec_count;
   wire [RATE_W-1:0] dec_last;
   wire [HIGH_W-1:0] dec_high;
-  wire [2:0] dec_single;
   wire [2:0] dec_double;
   wire dec_stale;
   wire ram_wr_en;
@@ -251,7 +270,6 @@ module tk_health_mon #(
       .count_o     (dec_count),
       .last_o      (dec_last),
       .high_o      (dec_high),
-      .single_err_o(dec_single),
       .double_err_o(dec_double),
       .stale_o     (dec_stale),
       .wr_en_i     (ram_wr_en),
@@ -389,8 +407,7 @@ module tk_health_mon #(
   localparam AD_COUNT = AD_TIME + TAG_W;
   localparam AD_PREV_LAST = AD_COUNT + COUNT_DATA_W;
   localparam AD_HIGH = AD_PREV_LAST + RATE_W;
-  localparam AD_SINGLE = AD_HIGH + HIGH_W;
-  localparam AD_DOUBLE = AD_SINGLE + 3;
+  localparam AD_DOUBLE = AD_HIGH + HIGH_W;
   localparam AD_STALE = AD_DOUBLE + 3;
   localparam ADD_W = AD_STALE + 1;
 
@@ -406,7 +423,6 @@ module tk_health_mon #(
       .d_i({
         dec_stale,
         dec_double,
-        dec_single,
         dec_high,
         dec_last,
         dec_count,
@@ -445,7 +461,6 @@ module tk_health_mon #(
   wire word_incomplete = add_q[AD_COUNT+RATE_W];
   wire [RATE_W-1:0] word_last = add_q[AD_PREV_LAST+:RATE_W];
   wire [HIGH_W-1:0] word_high = add_q[AD_HIGH+:HIGH_W];
-  wire [2:0] word_single = add_q[AD_SINGLE+:3];
   wire [2:0] word_double = add_q[AD_DOUBLE+:3];
   wire word_stale = add_q[AD_STALE];
 
@@ -502,9 +517,7 @@ module tk_health_mon #(
   wire [HIGH_W-1:0] add_high = (add_all_high_reg && !add_cold) ? add_high_step : {HIGH_W{1'b0}};
   wire [RATE_W-1:0] add_last = (add_cold || last_bad) ? {RATE_W{1'b0}} : word_last;
 
-  // Note a corrected or uncorrectable word, for the mismatch flag
   wire add_valid_reg;
-  wire add_ecc_event = add_valid_reg && !add_cold && (|word_single || |word_double || record_stale);
 
   // Classification stage, triplicated
   localparam CL_IDX = 0;
@@ -701,19 +714,25 @@ module tk_health_mon #(
   // Beat every 32 cycles while the sweep is in step
   assign heartbeat_o = valid_q[2];
 
-  // Flag every corrected triplet, rate word or log entry a cycle later
-  reg mismatch_reg;
+  // Flag a disagreement of any triplet a cycle later. The flag is a triplet itself, so one
+  // upset of it cannot step UPSET_COUNT, and its own disagreement joins the next flag.
+  wire mismatch_q;
+  wire mismatch_self;
+  wire mismatch_next = sweep_mismatch || control_mismatch || sums_mismatch || front_mismatch || read_mismatch ||
+      |ro_mismatch || staged_mismatch || add_mismatch || class_mismatch || valid_mismatch ||
+      automask_mismatch || request_mismatch || log_mismatch || mismatch_self;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mismatch_reg <= 1'b0;
-    end else begin
-      mismatch_reg <= sweep_mismatch || control_mismatch || front_mismatch || read_mismatch ||
-          |ro_mismatch || staged_mismatch || add_mismatch || class_mismatch || valid_mismatch ||
-          automask_mismatch || request_mismatch || log_mismatch || add_ecc_event;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_mismatch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (mismatch_next),
+      .q_o       (mismatch_q),
+      .mismatch_o(mismatch_self)
+  );
 
-  assign tmr_mismatch_o = mismatch_reg;
+  assign tmr_mismatch_o = mismatch_q;
 
 endmodule
