@@ -18,7 +18,8 @@ module tk_cfg_check #(
     input                       double_i,
 
     output                       result_bad_o,
-    output [`TK_CFG_INDEX_W-1:0] result_index_o
+    output [`TK_CFG_INDEX_W-1:0] result_index_o,
+    output                       mismatch_o
 );
 
   `include "tk_cfg_map.vh"
@@ -61,16 +62,47 @@ module tk_cfg_check #(
   localparam [`TK_TAG_CYC_W-1:0] NOMINAL_MIN = 27'd1024;
   localparam [`TK_WD_TIMEOUT_W-1:0] TIMEOUT_MIN = 16'd64;
 
-  // Hold the earlier words that later checks compare against
-  reg [`TK_TAG_CYC_W-1:0] nominal_reg;
-  reg [   `TK_RATE_W-1:0] hot_on_reg;
-  reg [   `TK_RATE_W-1:0] dead_on_reg;
+  // Hold the earlier words that later checks compare against, triplicated,
+  // because an upset in them would refuse a good word or pass a bad one
+  wire [`TK_TAG_CYC_W-1:0] nominal_reg;
+  wire [   `TK_RATE_W-1:0] hot_on_reg;
+  wire [   `TK_RATE_W-1:0] dead_on_reg;
+  wire                     mismatch_nominal;
+  wire                     mismatch_hot_on;
+  wire                     mismatch_dead_on;
 
-  always @(posedge clk) begin
-    if (valid_i && index_i == IDX_NOMINAL) nominal_reg <= data_i[`TK_TAG_CYC_W-1:0];
-    if (valid_i && index_i == IDX_HOT_ON) hot_on_reg <= data_i[`TK_RATE_W-1:0];
-    if (valid_i && index_i == IDX_DEAD_ON) dead_on_reg <= data_i[`TK_RATE_W-1:0];
-  end
+  tk_tmr_reg #(
+      .WIDTH(`TK_TAG_CYC_W)
+  ) u_nominal (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (valid_i && index_i == IDX_NOMINAL),
+      .d_i       (data_i[`TK_TAG_CYC_W-1:0]),
+      .q_o       (nominal_reg),
+      .mismatch_o(mismatch_nominal)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_RATE_W)
+  ) u_hot_on (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (valid_i && index_i == IDX_HOT_ON),
+      .d_i       (data_i[`TK_RATE_W-1:0]),
+      .q_o       (hot_on_reg),
+      .mismatch_o(mismatch_hot_on)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_RATE_W)
+  ) u_dead_on (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (valid_i && index_i == IDX_DEAD_ON),
+      .d_i       (data_i[`TK_RATE_W-1:0]),
+      .q_o       (dead_on_reg),
+      .mismatch_o(mismatch_dead_on)
+  );
 
   // Field checks
   function automatic window_ok;
@@ -146,27 +178,44 @@ module tk_cfg_check #(
     delay_ok
   };
 
-  // Register the compares, then judge the word from its class
-  reg valid_reg;
-  reg double_reg;
-  reg [IW-1:0] index_reg;
-  reg [CLASSES-1:0] failed_reg;
+  // Register the compares, then judge the word from its class. The stage is
+  // triplicated, because one upset in it would refuse a good commit or let an
+  // out-of-range word into the active set.
+  localparam RESULT_W = 1 + IW + CLASSES;
 
-  always @(posedge clk) begin
-    if (!rst_n) valid_reg <= 1'b0;
-    else valid_reg <= valid_i;
-  end
+  wire valid_reg;
+  wire double_reg;
+  wire [IW-1:0] index_reg;
+  wire [CLASSES-1:0] failed_reg;
+  wire mismatch_valid;
+  wire mismatch_result;
 
-  always @(posedge clk) begin
-    if (valid_i) begin
-      double_reg <= double_i;
-      index_reg  <= index_i;
-      failed_reg <= class_hit & ~field_ok;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_valid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (valid_i),
+      .q_o       (valid_reg),
+      .mismatch_o(mismatch_valid)
+  );
 
-  assign result_bad_o   = valid_reg & (double_reg | (|failed_reg));
+  tk_tmr_reg #(
+      .WIDTH(RESULT_W)
+  ) u_result (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (valid_i),
+      .d_i       ({double_i, index_i, class_hit & ~field_ok}),
+      .q_o       ({double_reg, index_reg, failed_reg}),
+      .mismatch_o(mismatch_result)
+  );
+
+  assign result_bad_o = valid_reg & (double_reg | (|failed_reg));
   assign result_index_o = index_reg;
+  assign mismatch_o = mismatch_nominal | mismatch_hot_on | mismatch_dead_on | mismatch_valid |
+      mismatch_result;
 
   // N_CORES, N_ENG and N_OUT size no checked field, and only the carry of the tolerance end counts
   wire unused_ok = &{

@@ -266,6 +266,7 @@ module tk_cfg_commit #(
   wire check_valid = st_check & decode_step & sh_rd_valid_i;
   wire check_bad;
   wire [IW-1:0] check_index;
+  wire mismatch_check;
 
   tk_cfg_check #(
       .N_TILES (N_TILES),
@@ -281,7 +282,8 @@ module tk_cfg_commit #(
       .data_i        (sh_rd_data_i),
       .double_i      (sh_rd_double_i),
       .result_bad_o  (check_bad),
-      .result_index_o(check_index)
+      .result_index_o(check_index),
+      .mismatch_o    (mismatch_check)
   );
 
   // Shadow port: init writes, check and copy reads
@@ -525,7 +527,8 @@ module tk_cfg_commit #(
 
   assign mismatch_o = unused_mismatch_control | unused_mismatch_check_state |
       unused_mismatch_result | unused_mismatch_status | unused_mismatch_elapsed_high |
-      unused_mismatch_crc | unused_mismatch_rb_index | mismatch_decode_index | mismatch_load;
+      unused_mismatch_crc | unused_mismatch_rb_index | mismatch_decode_index | mismatch_load |
+      mismatch_check;
 
   wire unused_ok = &{1'b0, issue_mask};
 
