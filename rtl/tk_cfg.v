@@ -111,16 +111,16 @@ module tk_cfg #(
     input [N_TOWERS*`TK_LINK_CNT_W-1:0] link_seq_errors_i,
     input [N_TOWERS*`TK_LINK_CNT_W-1:0] link_lock_losses_i,
 
-    input                        fault_valid_i,
-    input  [     `TK_UNIT_W-1:0] fault_unit_i,
-    input  [    `TK_CAUSE_W-1:0] fault_cause_i,
-    input  [      `TK_TAG_W-1:0] fault_time_i,
-    input  [                5:0] fault_level_i,
-    input  [`TK_SMALL_CNT_W-1:0] fault_overflow_i,
-    input  [`TK_SMALL_CNT_W-1:0] wd_reset_count_i,
-    input                        fault_uncorr_i,
+    input                                     fault_valid_i,
+    input  [                  `TK_UNIT_W-1:0] fault_unit_i,
+    input  [                 `TK_CAUSE_W-1:0] fault_cause_i,
+    input  [                   `TK_TAG_W-1:0] fault_time_i,
+    input  [                             5:0] fault_level_i,
+    input  [             `TK_SMALL_CNT_W-1:0] fault_overflow_i,
+    input  [             `TK_SMALL_CNT_W-1:0] wd_reset_count_i,
+    input                                     fault_uncorr_i,
     input  [`TK_N_GROUPS*`TK_UPSET_CNT_W-1:0] upset_count_i,
-    output                       fault_pop_o,
+    output                                    fault_pop_o,
 
     input                        masklog_valid_i,
     input  [                7:0] masklog_readout_i,
@@ -229,6 +229,7 @@ module tk_cfg #(
   wire [      WORDS*32-1:0] words;
 
   // Register decode
+  wire                      reg_capture;
   wire [`TK_APB_ADDR_W-1:0] reg_addr;
   wire [              31:0] reg_rdata;
   wire                      reg_readable;
@@ -258,6 +259,7 @@ module tk_cfg #(
   wire                      commit_mismatch;
   wire                      active_mismatch;
   wire                      sweep_mismatch;
+  wire                      regs_mismatch;
 
   // APB slave
   tk_cfg_apb #(
@@ -279,6 +281,7 @@ module tk_cfg #(
       .init_busy_i       (init_busy),
       .shadow_hold_i     (shadow_hold),
       .unit_rst_i        (unit_rst_i),
+      .capture_o         (reg_capture),
       .addr_o            (reg_addr),
       .reg_rdata_i       (reg_rdata),
       .reg_readable_i    (reg_readable),
@@ -366,6 +369,10 @@ module tk_cfg #(
       .N_OUT   (N_OUT),
       .N_ENG   (N_ENG)
   ) u_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .capture_i             (reg_capture),
+      .paddr_i               (s_apb_paddr),
       .addr_i                (reg_addr),
       .unit_rst_i            (unit_rst_i),
       .ctrl_i                (ctrl_value),
@@ -436,7 +443,8 @@ module tk_cfg #(
       .hm_readout_o          (reg_hm_readout),
       .hm_flags_o            (reg_hm_flags),
       .shadow_o              (reg_shadow),
-      .unit_blocked_o        (reg_unit_blocked)
+      .unit_blocked_o        (reg_unit_blocked),
+      .mismatch_o            (regs_mismatch)
   );
 
   assign rate_rd_addr_o = reg_hm_readout;
@@ -599,17 +607,23 @@ module tk_cfg #(
 
   assign heartbeat_o = heartbeat_reg;
 
-  // Report any triplet that disagreed, one cycle later, so the wide OR ends in a flop
-  reg tmr_mismatch_reg;
+  // Report any triplet that disagreed one cycle later, so the wide OR ends in a
+  // flop. The flag is itself a triplet, so one upset in it cannot step
+  // UPSET_COUNT, and its own disagreement is reported with the others.
+  wire mismatch_self;
+  wire mismatch_any = apb_mismatch | regs_mismatch | shadow_mismatch | scrub_mismatch |
+      commit_mismatch | active_mismatch | sweep_mismatch | mismatch_self;
 
-  always @(posedge clk) begin
-    if (!rst_n) tmr_mismatch_reg <= 1'b0;
-    else
-      tmr_mismatch_reg <= apb_mismatch | shadow_mismatch | scrub_mismatch | commit_mismatch |
-          active_mismatch | sweep_mismatch;
-  end
-
-  assign tmr_mismatch_o = tmr_mismatch_reg;
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_mismatch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (mismatch_any),
+      .q_o       (tmr_mismatch_o),
+      .mismatch_o(mismatch_self)
+  );
 
   // Global fields
   localparam integer IDX_MODE = `TK_CFG_IDX(`TK_REG_MODE);

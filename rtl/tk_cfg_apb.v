@@ -10,21 +10,22 @@ module tk_cfg_apb #(
     input rst_n,
     input local_rst_i,
 
-    input                           s_apb_psel,
-    input                           s_apb_penable,
-    input                           s_apb_pwrite,
-    input      [`TK_APB_ADDR_W-1:0] s_apb_paddr,
-    input      [              31:0] s_apb_pwdata,
-    input      [               3:0] s_apb_pstrb,
-    output reg [              31:0] s_apb_prdata,
-    output                          s_apb_pready,
-    output                          s_apb_pslverr,
+    input                       s_apb_psel,
+    input                       s_apb_penable,
+    input                       s_apb_pwrite,
+    input  [`TK_APB_ADDR_W-1:0] s_apb_paddr,
+    input  [              31:0] s_apb_pwdata,
+    input  [               3:0] s_apb_pstrb,
+    output [              31:0] s_apb_prdata,
+    output                      s_apb_pready,
+    output                      s_apb_pslverr,
 
     input                   init_busy_i,
     input                   shadow_hold_i,
     input [`TK_N_UNITS-1:0] unit_rst_i,
 
     // Decode of the held address
+    output                      capture_o,
     output [`TK_APB_ADDR_W-1:0] addr_o,
     input  [              31:0] reg_rdata_i,
     input                       reg_readable_i,
@@ -109,9 +110,9 @@ module tk_cfg_apb #(
   wire [WA_W-1:0] nn_waddr_reg;
   wire [31:0] nn_wdata_lo_reg;
   wire [HI_W-1:0] nn_wdata_hi_reg;
-  reg [31:0] nn_rdata_lo_reg;
-  reg [HI_W-1:0] nn_rdata_hi_reg;
-  reg [1:0] nn_wstatus_reg;
+  wire [31:0] nn_rdata_lo_reg;
+  wire [HI_W-1:0] nn_rdata_hi_reg;
+  wire [1:0] nn_wstatus_reg;
 
   // Triplet mismatch flags
   wire mismatch_control;
@@ -119,6 +120,8 @@ module tk_cfg_apb #(
   wire mismatch_waddr;
   wire mismatch_wdata_lo;
   wire mismatch_wdata_hi;
+  wire mismatch_rdata;
+  wire mismatch_prdata;
 
   // Held access
   wire st_eval = (state_reg == ST_EVAL);
@@ -228,32 +231,29 @@ module tk_cfg_apb #(
       .mismatch_o(mismatch_wdata_hi)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      nn_rdata_lo_reg <= 32'd0;
-      nn_rdata_hi_reg <= {HI_W{1'b0}};
-      nn_wstatus_reg  <= 2'd0;
-    end else begin
-      if (weight_read_done) begin
-        nn_rdata_lo_reg <= weight_rdata[31:0];
-        nn_rdata_hi_reg <= weight_rdata[`TK_ROW_DATA_W-1:32];
-        nn_wstatus_reg  <= weight_status;
-      end
-    end
-  end
+  // Hold the last weight read in a triplet, because software reads it back
+  // later and a single upset would return a wrong row or status
+  tk_tmr_reg #(
+      .WIDTH(`TK_ROW_DATA_W + 2)
+  ) u_rdata (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (weight_read_done),
+      .d_i       ({weight_status, weight_rdata}),
+      .q_o       ({nn_wstatus_reg, nn_rdata_hi_reg, nn_rdata_lo_reg}),
+      .mismatch_o(mismatch_rdata)
+  );
 
   assign wt_addr_o  = nn_waddr_reg;
   assign wt_wdata_o = {nn_wdata_hi_reg, nn_wdata_lo_reg};
 
   // Transfer state machine
-  reg        respond;
-  reg [31:0] resp_data;
-  reg        resp_error;
+  reg respond;
+  reg resp_error;
 
   always @(*) begin
     state_next = state_reg;
     respond = 1'b0;
-    resp_data = 32'd0;
     resp_error = 1'b0;
     case (state_reg)
       ST_IDLE: begin
@@ -286,26 +286,19 @@ module tk_cfg_apb #(
           end
         end else begin
           respond = 1'b1;
-          resp_data = reg_rdata_i;
           resp_error = ~reg_readable_i;
         end
       end
 
       ST_SHADOW: begin
-        if (sh_rd_valid_i) begin
-          respond   = 1'b1;
-          resp_data = sh_rd_data_i;
-        end
+        if (sh_rd_valid_i) respond = 1'b1;
       end
 
       ST_RATE: begin
         if (unit_rst_i[`TK_UNIT_HEALTH]) begin
           respond = 1'b1;
           resp_error = 1'b1;
-        end else if (rate_rd_ack_i) begin
-          respond   = 1'b1;
-          resp_data = {3'd0, reg_hm_flags_i, rate_rd_data_i};
-        end
+        end else if (rate_rd_ack_i) respond = 1'b1;
       end
 
       ST_WEIGHT: begin
@@ -346,10 +339,28 @@ module tk_cfg_apb #(
       .mismatch_o(mismatch_control)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n || local_rst_i) s_apb_prdata <= 32'd0;
-    else s_apb_prdata <= (respond && !resp_error) ? resp_data : 32'd0;
-  end
+  // Read data of the responding state, decoded apart from the state machine
+  // so the register multiplexer meets the clock. Every other response reads zero.
+  wire read_register = st_eval & ~reg_shadow_i & ~reg_unit_blocked_i & ~reg_hm_status_i &
+      ~write_reg & reg_readable_i;
+  wire read_shadow = (state_reg == ST_SHADOW) & sh_rd_valid_i;
+  wire read_rate = (state_reg == ST_RATE) & ~unit_rst_i[`TK_UNIT_HEALTH] & rate_rd_ack_i;
+  wire [31:0] read_data = ({32{read_register}} & reg_rdata_i) |
+      ({32{read_shadow}} & sh_rd_data_i) |
+      ({32{read_rate}} & {3'd0, reg_hm_flags_i, rate_rd_data_i});
+
+  // Drive the read data from a voted triplet, because an upset in a single
+  // register would return one wrong read. The vote fits in the output budget.
+  tk_tmr_reg #(
+      .WIDTH(32)
+  ) u_prdata (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (local_rst_i ? 32'd0 : read_data),
+      .q_o       (s_apb_prdata),
+      .mismatch_o(mismatch_prdata)
+  );
 
   assign s_apb_pready = pready_q;
   assign s_apb_pslverr = pslverr_q;
@@ -366,12 +377,13 @@ module tk_cfg_apb #(
   ) u_request (
       .clk       (clk),
       .rst_n     (rst_n),
-      .load_i    (state_reg == ST_IDLE),
+      .load_i    (capture_o),
       .d_i       ({s_apb_paddr, s_apb_pwrite, s_apb_pwdata, s_apb_pstrb}),
       .q_o       ({addr_reg, write_reg, wdata_reg, strb_reg}),
       .mismatch_o(mismatch_request)
   );
 
+  assign capture_o = (state_reg == ST_IDLE);
   assign addr_o = addr_reg;
 
   // Read views
@@ -385,7 +397,7 @@ module tk_cfg_apb #(
 
   assign state_ok_o = (state_reg <= ST_RESP);
   assign mismatch_o = mismatch_control | mismatch_request | mismatch_ctrl | mismatch_waddr |
-      mismatch_wdata_lo | mismatch_wdata_hi;
+      mismatch_wdata_lo | mismatch_wdata_hi | mismatch_rdata | mismatch_prdata;
 
   wire unused_ok = &{1'b0, s_apb_penable, unit_rst_i};
 

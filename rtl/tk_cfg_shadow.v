@@ -17,7 +17,7 @@ module tk_cfg_shadow #(
 
     output                  rd_valid_o,
     output     [      31:0] rd_data_o,
-    output reg              rd_single_o,
+    output                  rd_single_o,
     output                  rd_double_o,
     output reg [CODE_W-1:0] rd_code_o,
 
@@ -73,6 +73,7 @@ module tk_cfg_shadow #(
   wire read_valid;
   wire mismatch_valid;
   wire mismatch_data;
+  wire mismatch_single;
 
   tk_tmr_reg #(
       .WIDTH(3)
@@ -124,15 +125,25 @@ module tk_cfg_shadow #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_single_o <= 1'b0;
       double_reg <= 1'b0;
       double_copy_reg <= 1'b0;
     end else begin
-      rd_single_o <= read_d2 & dec_single & ~dec_double;
       double_reg <= read_d2 & dec_double;
       double_copy_reg <= read_d2 & dec_double;
     end
   end
+
+  // Triplicate the corrected flag, because it steps CFG_ECC and starts a scrub write-back
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_read_single (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (read_d2 & dec_single & ~dec_double),
+      .q_o       (rd_single_o),
+      .mismatch_o(mismatch_single)
+  );
 
   assign rd_valid_o  = read_valid;
   assign rd_double_o = double_reg & double_copy_reg;
@@ -203,7 +214,7 @@ module tk_cfg_shadow #(
   assign corrected_o = corrected_q;
   assign uncorrectable_o = uncorrectable_q;
   assign error_seen_o = seen_q;
-  assign mismatch_o      = mismatch_valid | mismatch_data | mismatch_corrected |
+  assign mismatch_o = mismatch_valid | mismatch_data | mismatch_single | mismatch_corrected |
       mismatch_uncorrectable | mismatch_seen;
 
 endmodule
