@@ -10,6 +10,7 @@ module tk_cfg_chk (
     input s_apb_penable,
     input s_apb_pready,
     input s_apb_pslverr,
+    input [31:0] s_apb_prdata,
     input [`TK_N_UNITS-1:0] unit_rst_i,
     input window_busy_i,
     input events_in_flight_i,
@@ -59,6 +60,11 @@ module tk_cfg_chk (
   a_ready_reset :
   assert property (@(posedge clk) reset_seen && $past(!rst_n || local_rst_i) |-> !s_apb_pready)
   else $error("%m: PREADY while the unit is in reset");
+
+  // Read data only with a response that carries it
+  a_read_data_response :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !s_apb_pready || s_apb_pslverr |-> s_apb_prdata == 32'd0)
+  else $error("%m: PRDATA not zero outside a response without error");
 
   a_ready_init :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) init_busy |-> !s_apb_pready)
@@ -181,6 +187,7 @@ bind tk_cfg tk_cfg_chk u_tk_cfg_chk (
     .s_apb_penable     (s_apb_penable),
     .s_apb_pready      (s_apb_pready),
     .s_apb_pslverr     (s_apb_pslverr),
+    .s_apb_prdata      (s_apb_prdata),
     .unit_rst_i        (unit_rst_i),
     .window_busy_i     (window_busy_i),
     .events_in_flight_i(events_in_flight_i),
