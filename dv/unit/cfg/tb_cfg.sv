@@ -702,6 +702,7 @@ module tb_cfg;
   `include "tb_cfg_tests.svh"
   `include "tb_cfg_scrub_tests.svh"
   `include "tb_cfg_harden_tests.svh"
+  `include "tb_cfg_check_tests.svh"
 
   initial begin
     int seed = 1;
@@ -730,6 +731,8 @@ module tb_cfg;
       "cfg_refuse_timing": test_refuse_timing();
       "cfg_apb_upset": test_apb_upset();
       "cfg_copy_upset": test_copy_upset();
+      "cfg_check_upset": test_check_upset();
+      "cfg_read_upset": test_read_upset();
       default: fail({"unknown test ", test_name});
     endcase
     if (heartbeat_gap_max > 64 && !stuck_expected) fail($sformatf("heartbeat gap of %0d cycles", heartbeat_gap_max));
