@@ -758,6 +758,17 @@ weight command in triplets. A single upset in them never starts a health or
 weight request, changes a held write, ends an access early, or holds PREADY
 beyond the bounds above.
 
+The read path is triplicated too: PRDATA is driven by the vote of three
+registers, and the last weight read (NN_RDATA_LO, NN_RDATA_HI, NN_WSTATUS), the
+decode of the captured address and the corrected flag of each shadow read are
+held in triplets. A single upset in them never returns a wrong read or steps
+CFG_ECC. The range check of a host commit holds its earlier words (TIME_NOMINAL,
+HM_HOT_ON, HM_DEAD_ON) and its per-word result in triplets, so a single upset
+during the check never refuses a commit whose words are in range and never
+passes a word that is out of range. The unit's own mismatch flag is a triplet
+as well, and a disagreement of its copies counts in UPSET_COUNT like that of
+any other triplet of the unit.
+
 Shadow scrubber
 ^^^^^^^^^^^^^^^
 

@@ -38,13 +38,12 @@ SPIKE          Edge detector, pending counts and spike vectors             The s
 SPIKE          Drop count adder pipeline                                   SPIKE_OVERFLOW off by the dropped hits of one cycle                            No
 L1, L2         Spike latches, gated weights, accumulators, membranes,      The spikes of the following ticks change without a flag                        No
                refractory counts, decoded rows, parameter copies
-L1, L2         Host read data and status (NN_RDATA, NN_WSTATUS)            The last weight read reads wrong until the next read                           No
 TRIGGER        ``busy_i`` synchronizer (two flops)                         One cycle of busy flipped, so one cycle is counted dead or live wrongly         No
                                                                            and the event due then can change to or from DEAD
-CFG            ``s_apb_prdata``                                            One APB read returns a wrong value                                             No
-CFG            Check pipeline of ``tk_cfg_check``                         A good commit is refused, or a host's out-of-range word passes the check        No
+CFG            Shadow macro output register                                One bit of one read flipped and corrected, counted in CFG_ECC[15:0] or         Yes
+                                                                           written back by the scrubber as for a stored upset
+CFG            Uncorrectable flag pair of the shadow read                  None, because the flag is raised only when both flops agree                    Yes
 CFG            Shadow read code and scrub write-back buffer                A word written back with one flipped bit, corrected at the next visit          Yes
-CFG            ``rd_single_o`` of the shadow                               CFG_ECC[15:0] off by one, or a write-back deferred to the next visit            No
 CFG            Running CRC of the sweep                                    One pass spoiled, which the two-pass rule absorbs                              Yes
 EVT_OUT        Message records of the queue                                One field of one message wrong, under a CRC-32 computed over the wrong word     No
 EVT_OUT        Output data register and CRC register                       One word of one message wrong, or its CRC word wrong so the receiver drops it   No
