@@ -51,10 +51,14 @@ module tk_tower_delay_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       steady && delay_i <= DEPTH |-> state_o == expected);
 
-  // Count the cycles since the clear exactly as the design does
+  // Count the cycles since the clear exactly as the design does. The count
+  // restarts in reset too, so the property holds on the sampled values of the
+  // edge that ends the reset, where the disable sees the reset already gone in
+  // some simulators.
   a_age_next :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      since < 7'(2 ** `TK_DELAY_W - 1) |-> 7'(age_next_i) == (clear_i ? 7'd1 : since + 7'd1));
+      since < 7'(2 ** `TK_DELAY_W - 1) |->
+      7'(age_next_i) == ((!rst_n || clear_i) ? 7'd1 : since + 7'd1));
 
   a_delay_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) delay_i <= DEPTH);
