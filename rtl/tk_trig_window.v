@@ -3,22 +3,22 @@
 `include "tk_defs.vh"
 
 module tk_trig_window (
-    input                               clk,
-    input                               rst_n,
-    input                               local_rst_i,
-    input                               open_rise_i,
-    input      [`TK_SUM_UNKNOWN_VETO:0] cond_i,
-    input                               flywheel_i,
-    input                               unknown_i,
-    input                               inhibit_i,
-    input      [    `TK_TIMEBASE_W-1:0] timebase_i,
-    input      [         `TK_WIN_W-1:0] cfg_window_i,
-    output                              evt_valid_o,
-    output reg [    `TK_TIMEBASE_W-1:0] evt_t0_o,
-    output reg [      `TK_FE_SUM_W-1:0] evt_summary_o,
-    output                              window_busy_o,
-    output                              state_legal_o,
-    output                              tmr_mismatch_o
+    input                           clk,
+    input                           rst_n,
+    input                           local_rst_i,
+    input                           open_rise_i,
+    input  [`TK_SUM_UNKNOWN_VETO:0] cond_i,
+    input                           flywheel_i,
+    input                           unknown_i,
+    input                           inhibit_i,
+    input  [    `TK_TIMEBASE_W-1:0] timebase_i,
+    input  [         `TK_WIN_W-1:0] cfg_window_i,
+    output                          evt_valid_o,
+    output [    `TK_TIMEBASE_W-1:0] evt_t0_o,
+    output [      `TK_FE_SUM_W-1:0] evt_summary_o,
+    output                          window_busy_o,
+    output                          state_legal_o,
+    output                          tmr_mismatch_o
 );
 
   localparam CNT_W = `TK_WIN_W - 1;
@@ -88,23 +88,39 @@ module tk_trig_window (
     end
   end
 
-  // Stamp t0 and accumulate over the window
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      evt_t0_o <= {`TK_TIMEBASE_W{1'b0}};
-      evt_summary_o <= {`TK_FE_SUM_W{1'b0}};
-    end else if (open_now) begin
-      evt_t0_o <= timebase_i;
-      evt_summary_o <= cycle_summary;
-    end else if (active) begin
-      evt_summary_o <= evt_summary_o | cycle_summary;
-    end
-  end
+  // Stamp t0 on opening, triplicated because the decision cycle follows it
+  wire t0_mismatch;
 
-  assign evt_valid_o   = rearm & legal;
+  tk_tmr_reg #(
+      .WIDTH(`TK_TIMEBASE_W)
+  ) u_t0 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (open_now),
+      .d_i       (timebase_i),
+      .q_o       (evt_t0_o),
+      .mismatch_o(t0_mismatch)
+  );
+
+  // Accumulate the summary over the window, triplicated because the class follows it
+  wire [`TK_FE_SUM_W-1:0] summary_next = open_now ? cycle_summary : evt_summary_o | cycle_summary;
+  wire summary_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_FE_SUM_W)
+  ) u_summary (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (active),
+      .d_i       (summary_next),
+      .q_o       (evt_summary_o),
+      .mismatch_o(summary_mismatch)
+  );
+
+  assign evt_valid_o = rearm & legal;
   assign window_busy_o = active | evt_valid_o;
   assign state_legal_o = legal;
 
-  assign tmr_mismatch_o = control_mismatch;
+  assign tmr_mismatch_o = control_mismatch | t0_mismatch | summary_mismatch;
 
 endmodule

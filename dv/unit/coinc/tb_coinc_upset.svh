@@ -1,4 +1,4 @@
-// Upsets in the tower delays during traffic
+// Upsets in the tower delays and the window triplets during traffic
 
   typedef enum int {
     UPSET_STAGE,
@@ -9,13 +9,17 @@
     UPSET_ONE,
     UPSET_AGE,
     UPSET_STAMP,
+    UPSET_T0,
+    UPSET_SUMMARY,
     UPSET_KINDS
   } upset_kind_t;
 
   localparam STAGES = `TK_DELAY_MAX - 1;
   localparam BEAT_W = 4;
 
-  string upset_names[UPSET_KINDS] = '{"stage", "out", "tap", "valid", "zero", "one", "age", "stamp"};
+  string upset_names[UPSET_KINDS] = '{
+      "stage", "out", "tap", "valid", "zero", "one", "age", "stamp", "t0", "summary"
+  };
   int    upset_kind;
   int    upset_tower;
   int    upset_index;
@@ -50,17 +54,34 @@
     end
   endgenerate
 
-  // Flip one copy of the clear age or the beat stamp
+  // Flip one copy of the clear age, the beat stamp or a window register
   task automatic flip_copy();
-    case ({
-      upset_kind == UPSET_AGE, 2'(upset_copy)
-    })
-      3'b100: dut.u_age.copy0_reg[upset_bit] = ~dut.u_age.copy0_reg[upset_bit];
-      3'b101: dut.u_age.copy1_reg[upset_bit] = ~dut.u_age.copy1_reg[upset_bit];
-      3'b110: dut.u_age.copy2_reg[upset_bit] = ~dut.u_age.copy2_reg[upset_bit];
-      3'b000: dut.u_stamp.copy0_reg[upset_bit] = ~dut.u_stamp.copy0_reg[upset_bit];
-      3'b001: dut.u_stamp.copy1_reg[upset_bit] = ~dut.u_stamp.copy1_reg[upset_bit];
-      default: dut.u_stamp.copy2_reg[upset_bit] = ~dut.u_stamp.copy2_reg[upset_bit];
+    case (upset_kind)
+      UPSET_AGE:
+      case (upset_copy)
+        0: dut.u_age.copy0_reg[upset_bit] = ~dut.u_age.copy0_reg[upset_bit];
+        1: dut.u_age.copy1_reg[upset_bit] = ~dut.u_age.copy1_reg[upset_bit];
+        default: dut.u_age.copy2_reg[upset_bit] = ~dut.u_age.copy2_reg[upset_bit];
+      endcase
+      UPSET_T0:
+      case (upset_copy)
+        0: dut.u_window.u_t0.copy0_reg[upset_bit] = ~dut.u_window.u_t0.copy0_reg[upset_bit];
+        1: dut.u_window.u_t0.copy1_reg[upset_bit] = ~dut.u_window.u_t0.copy1_reg[upset_bit];
+        default: dut.u_window.u_t0.copy2_reg[upset_bit] = ~dut.u_window.u_t0.copy2_reg[upset_bit];
+      endcase
+      UPSET_SUMMARY:
+      case (upset_copy)
+        0: dut.u_window.u_summary.copy0_reg[upset_bit] = ~dut.u_window.u_summary.copy0_reg[upset_bit];
+        1: dut.u_window.u_summary.copy1_reg[upset_bit] = ~dut.u_window.u_summary.copy1_reg[upset_bit];
+        default:
+        dut.u_window.u_summary.copy2_reg[upset_bit] = ~dut.u_window.u_summary.copy2_reg[upset_bit];
+      endcase
+      default:
+      case (upset_copy)
+        0: dut.u_stamp.copy0_reg[upset_bit] = ~dut.u_stamp.copy0_reg[upset_bit];
+        1: dut.u_stamp.copy1_reg[upset_bit] = ~dut.u_stamp.copy1_reg[upset_bit];
+        default: dut.u_stamp.copy2_reg[upset_bit] = ~dut.u_stamp.copy2_reg[upset_bit];
+      endcase
     endcase
   endtask
 
@@ -145,6 +166,18 @@
         flip_copy();
         mismatch_due = 1'b1;
       end
+      UPSET_T0: begin
+        upset_bit = rnd() % `TK_TIMEBASE_W;
+        flip_copy();
+        mismatch_due = 1'b1;
+        seen = win_open;
+      end
+      UPSET_SUMMARY: begin
+        upset_bit = rnd() % SUM_W;
+        flip_copy();
+        mismatch_due = 1'b1;
+        seen = win_open;
+      end
       default: begin
         upset_bit = rnd() % BEAT_W;
         flip_copy();
@@ -208,9 +241,10 @@
 
     // Report the upsets and refuse a run that missed a kind
     for (int k = 0; k < UPSET_KINDS; k++) begin
-      $display("%s: %s %0d upsets, %0d with a predicted change", test_name, upset_names[k],
+      $display("%s: %s %0d upsets, %0d with a predicted change or in an open window", test_name, upset_names[k],
                upsets_done[k], upsets_seen[k]);
       expect_true(upsets_done[k] > 0, $sformatf("no %s upset", upset_names[k]));
       if (k < UPSET_AGE) expect_true(upsets_seen[k] > 0, $sformatf("no %s upset with a change", upset_names[k]));
+      if (k >= UPSET_T0) expect_true(upsets_seen[k] > 0, $sformatf("no %s upset in an open window", upset_names[k]));
     end
   endtask
