@@ -139,10 +139,14 @@ module tk_link_rx (
   wire prev_good = hist_good_reg[`TK_FRAME_LEN-1];
   wire [SEQ_W-1:0] prev_seq = hist_seq_reg[`TK_FRAME_LEN*SEQ_W-1-:SEQ_W];
 
-  reg locked_reg;
-  reg [SLOT_W-1:0] lock_slot_reg;
-  reg [SEQ_W-1:0] expect_seq_reg;
-  reg [BAD_W-1:0] bad_reg;
+  // Lock state, triplicated so that one upset neither drops nor moves the lock. The voted
+  // values keep the register names.
+  localparam LOCK_W = 1 + SLOT_W + SEQ_W + BAD_W;
+
+  wire locked_reg;
+  wire [SLOT_W-1:0] lock_slot_reg;
+  wire [SEQ_W-1:0] expect_seq_reg;
+  wire [BAD_W-1:0] bad_reg;
 
   wire [SEQ_W-1:0] prev_seq_next = prev_seq + 1'b1;
   wire hunt_lock = ~locked_reg & eval_good & prev_good & (eval_seq_reg == prev_seq_next);
@@ -156,29 +160,51 @@ module tk_link_rx (
   // A frame that passes its CRC carries a trusted sequence number, so it restarts the expected count
   wire [SEQ_W-1:0] seq_base = eval_good ? eval_seq_reg : expect_seq_reg;
 
-  always @(posedge clk) begin
-    if (clear) begin
-      locked_reg <= 1'b0;
-      lock_slot_reg <= {SLOT_W{1'b0}};
-      expect_seq_reg <= {SEQ_W{1'b0}};
-      bad_reg <= {BAD_W{1'b0}};
+  reg locked_next;
+  reg [SLOT_W-1:0] lock_slot_next;
+  reg [SEQ_W-1:0] expect_seq_next;
+  reg [BAD_W-1:0] bad_next;
+
+  always @* begin
+    locked_next = locked_reg;
+    lock_slot_next = lock_slot_reg;
+    expect_seq_next = expect_seq_reg;
+    bad_next = bad_reg;
+    if (local_rst_i) begin
+      locked_next = 1'b0;
+      lock_slot_next = {SLOT_W{1'b0}};
+      expect_seq_next = {SEQ_W{1'b0}};
+      bad_next = {BAD_W{1'b0}};
     end else if (hunt_lock) begin
-      locked_reg <= 1'b1;
-      lock_slot_reg <= slot_reg;
-      expect_seq_reg <= eval_seq_reg + 1'b1;
-      bad_reg <= {BAD_W{1'b0}};
+      locked_next = 1'b1;
+      lock_slot_next = slot_reg;
+      expect_seq_next = eval_seq_reg + 1'b1;
+      bad_next = {BAD_W{1'b0}};
     end else if (slot_due) begin
-      expect_seq_reg <= seq_base + 1'b1;
+      expect_seq_next = seq_base + 1'b1;
       if (lock_drop) begin
-        locked_reg <= 1'b0;
-        bad_reg <= {BAD_W{1'b0}};
+        locked_next = 1'b0;
+        bad_next = {BAD_W{1'b0}};
       end else if (discard) begin
-        bad_reg <= bad_reg + 1'b1;
+        bad_next = bad_reg + 1'b1;
       end else begin
-        bad_reg <= {BAD_W{1'b0}};
+        bad_next = {BAD_W{1'b0}};
       end
     end
   end
+
+  wire lock_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(LOCK_W)
+  ) u_lock (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({locked_next, lock_slot_next, expect_seq_next, bad_next}),
+      .q_o       ({locked_reg, lock_slot_reg, expect_seq_reg, bad_reg}),
+      .mismatch_o(lock_mismatch)
+  );
 
   // Keep every alignment's previous frame for the hunt, and start a new hunt after a loss of lock
   always @(posedge clk) begin
@@ -274,6 +300,6 @@ module tk_link_rx (
   assign seq_errors_o = seq_errors_reg;
   assign lock_losses_o = lock_losses_reg;
   assign heartbeat_o = heartbeat_reg;
-  assign tmr_mismatch_o = slot_mismatch;
+  assign tmr_mismatch_o = slot_mismatch | lock_mismatch;
 
 endmodule

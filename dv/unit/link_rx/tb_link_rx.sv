@@ -33,31 +33,31 @@ module tb_link_rx;
   wire [CNT_W-1:0] seq_errors;
   wire [CNT_W-1:0] lock_losses;
   wire heartbeat;
-  // Corrected upsets are counted at the top level
-  /* verilator lint_off UNUSEDSIGNAL */
   wire tmr_mismatch;
+  // The peer's corrected upsets are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
   wire peer_tmr_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
   tk_link_rx dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .local_rst_i  (local_rst),
-      .settle_i     (settle),
-      .link_data_i  (link_data),
-      .frame_stb_o  (frame_stb),
-      .tower_known_o(tower_known),
-      .tkr_x_o      (tkr_x),
-      .tkr_y_o      (tkr_y),
-      .cal_lo_o     (cal_lo),
-      .cal_hi_o     (cal_hi),
-      .fe_flags_o   (fe_flags),
-      .locked_o     (locked),
-      .crc_errors_o (crc_errors),
-      .sync_errors_o(sync_errors),
-      .seq_errors_o (seq_errors),
-      .lock_losses_o(lock_losses),
-      .heartbeat_o  (heartbeat),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .local_rst_i   (local_rst),
+      .settle_i      (settle),
+      .link_data_i   (link_data),
+      .frame_stb_o   (frame_stb),
+      .tower_known_o (tower_known),
+      .tkr_x_o       (tkr_x),
+      .tkr_y_o       (tkr_y),
+      .cal_lo_o      (cal_lo),
+      .cal_hi_o      (cal_hi),
+      .fe_flags_o    (fe_flags),
+      .locked_o      (locked),
+      .crc_errors_o  (crc_errors),
+      .sync_errors_o (sync_errors),
+      .seq_errors_o  (seq_errors),
+      .lock_losses_o (lock_losses),
+      .heartbeat_o   (heartbeat),
       .tmr_mismatch_o(tmr_mismatch)
   );
 
@@ -69,24 +69,24 @@ module tb_link_rx;
 
   /* verilator lint_off PINCONNECTEMPTY */
   tk_link_rx peer (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .local_rst_i  (local_rst),
-      .settle_i     (settle),
-      .link_data_i  (link_data),
-      .frame_stb_o  (),
-      .tower_known_o(),
-      .tkr_x_o      (),
-      .tkr_y_o      (),
-      .cal_lo_o     (),
-      .cal_hi_o     (),
-      .fe_flags_o   (),
-      .locked_o     (),
-      .crc_errors_o (),
-      .sync_errors_o(),
-      .seq_errors_o (),
-      .lock_losses_o(),
-      .heartbeat_o  (peer_heartbeat),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .local_rst_i   (local_rst),
+      .settle_i      (settle),
+      .link_data_i   (link_data),
+      .frame_stb_o   (),
+      .tower_known_o (),
+      .tkr_x_o       (),
+      .tkr_y_o       (),
+      .cal_lo_o      (),
+      .cal_hi_o      (),
+      .fe_flags_o    (),
+      .locked_o      (),
+      .crc_errors_o  (),
+      .sync_errors_o (),
+      .seq_errors_o  (),
+      .lock_losses_o (),
+      .heartbeat_o   (peer_heartbeat),
       .tmr_mismatch_o(peer_tmr_mismatch)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -154,6 +154,41 @@ module tb_link_rx;
   bit compare_off = 1'b0;
   reg [2:0] stuck_slot;
   bit lr_seen_since_hb = 0;
+
+  // Upsets of one copy of the lock triplet during random traffic, from a generator of their own
+  // so that the traffic is drawn as without them
+  localparam LOCK_W = 10;
+
+  bit upset_on = 1'b0;
+  integer n_upsets = 0;
+  integer n_upsets_checked = 0;
+  integer n_upsets_locked = 0;
+  reg [63:0] upset_rng = 64'h9E37_79B9_7F4A_7C15;
+
+  function automatic [31:0] upset_rnd(input integer bound);
+    upset_rng = upset_rng ^ (upset_rng << 13);
+    upset_rng = upset_rng ^ (upset_rng >> 7);
+    upset_rng = upset_rng ^ (upset_rng << 17);
+    upset_rnd = 32'(upset_rng[62:31] % 32'(bound));
+  endfunction
+
+  task automatic flip_lock(input integer copy, input [3:0] bit_index);
+    case (copy)
+      0: dut.u_lock.copy0_reg[bit_index] = ~dut.u_lock.copy0_reg[bit_index];
+      1: dut.u_lock.copy1_reg[bit_index] = ~dut.u_lock.copy1_reg[bit_index];
+      default: dut.u_lock.copy2_reg[bit_index] = ~dut.u_lock.copy2_reg[bit_index];
+    endcase
+  endtask
+
+  // Flip in the middle of a cycle, so the copies disagree during that cycle only
+  always @(posedge clk) begin
+    if (upset_on && upset_rnd(24) == 0) begin
+      #1;
+      flip_lock(upset_rnd(3), 4'(upset_rnd(LOCK_W)));
+      n_upsets++;
+      if (locked) n_upsets_locked++;
+    end
+  end
 
   task automatic model_clear();
     integer a;
@@ -312,6 +347,18 @@ module tb_link_rx;
             );
         end
       end
+      // Expect the mismatch output in the cycle of an upset only
+      if (!compare_off && tmr_mismatch !== (n_upsets != n_upsets_checked)) begin
+        errors++;
+        if (errors <= 10)
+          $display(
+              "[%0d] MISMATCH tmr_mismatch %b, expected %b",
+              cyc,
+              tmr_mismatch,
+              n_upsets != n_upsets_checked
+          );
+      end
+      n_upsets_checked = n_upsets;
       // Heartbeat every 8 cycles, in step after each reset
       if (compare_off) begin
         last_hb = cyc;
@@ -563,7 +610,8 @@ module tb_link_rx;
     expect_true(tower_known && locked, "known again after settle");
 
     // Seeded random traffic
-    $display("[%0d] random traffic", cyc);
+    $display("[%0d] random traffic with upsets of the lock triplet", cyc);
+    upset_on = 1'b1;
     for (i = 0; i < 6000; i++) begin
       k = rnd(100);
       if (k < 55) send_good();
@@ -593,7 +641,9 @@ module tb_link_rx;
         send_byte(8'(rnd(256)));
       end else send_good();
     end
+    upset_on = 1'b0;
     silence(40);
+    $display("[%0d] %0d lock upsets, %0d while locked", cyc, n_upsets, n_upsets_locked);
 
     // One receiver pushed out of step: it still beats, but the group never does until the
     // local reset of the group. The model is left behind from here on.
@@ -633,7 +683,7 @@ module tb_link_rx;
     $display("[%0d] errors seen: CRC %0d, sync %0d, sequence %0d, lock losses %0d", cyc, n_crc,
              n_sync, n_seq, n_loss);
     if (n_locks < 50 || n_fe_error < 20 || n_settle_forced < 5 || n_rst_strobe < 3 || n_crc < 20 ||
-        n_sync < 20 || n_seq < 20 || n_loss < 20)
+        n_sync < 20 || n_seq < 20 || n_loss < 20 || n_upsets_locked < 500)
       fail_now("random traffic did not reach every case");
     if (errors != 0) fail_now($sformatf("%0d mismatches", errors));
     $display("PASS link_rx");
