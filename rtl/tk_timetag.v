@@ -26,12 +26,12 @@ module tk_timetag (
   localparam WIDE_W = CYC_W + 1;
   localparam TOL_W = 24;
 
-  // Detect PPS edges after the synchronizer
+  // Detect PPS edges after the voted synchronizer
   wire pps_sync;
   wire pps_prev;
   wire pps_edge;
 
-  tk_sync_2ff #(
+  tk_sync_vote #(
       .WIDTH(1)
   ) u_pps_sync (
       .clk    (clk),

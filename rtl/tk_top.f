@@ -44,6 +44,7 @@ rtl/tk_secded_enc.v
 rtl/tk_spike_enc.v
 rtl/tk_stretch.v
 rtl/tk_sync_2ff.v
+rtl/tk_sync_vote.v
 rtl/tk_tile_delay.v
 rtl/tk_timetag.v
 rtl/tk_tmr_reg.v

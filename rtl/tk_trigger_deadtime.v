@@ -24,10 +24,11 @@ module tk_trigger_deadtime (
 
   localparam DT_W = `TK_DEADTIME_W;
 
-  // Synchronize busy
+  // Synchronize busy in three voted copies, so that one upset gives no false level. A busy
+  // edge still takes two cycles, and near a clock edge it is seen one cycle early or late.
   wire busy_sync;
 
-  tk_sync_2ff #(
+  tk_sync_vote #(
       .WIDTH(1)
   ) u_busy_sync (
       .clk    (clk),

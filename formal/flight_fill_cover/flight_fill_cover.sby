@@ -6,7 +6,7 @@ depth 32
 smtbmc yices
 
 [script]
-read_slang -DTK_PROOF -I. tk_fifo.v tk_secded_dec.v tk_secded_enc.v tk_sync_2ff.v tk_tmr_reg.v tk_trigger.v tk_trigger_deadtime.v tk_trigger_engines.v tk_trigger_neural.v trigger_bmc_harness.sv --top trigger_bmc_harness -G FLIGHT_DEPTH=8 -G LATENCY_MIN=12 -G LATENCY_MAX=20 -G LATENCY=20 -G WINDOW=1 -G CHECK_DECISION=0 -G CHECK_FLIGHT=0 -G COVER_LEVEL=7
+read_slang -DTK_PROOF -I. tk_fifo.v tk_secded_dec.v tk_secded_enc.v tk_sync_2ff.v tk_sync_vote.v tk_tmr_reg.v tk_trigger.v tk_trigger_deadtime.v tk_trigger_engines.v tk_trigger_neural.v trigger_bmc_harness.sv --top trigger_bmc_harness -G FLIGHT_DEPTH=8 -G LATENCY_MIN=12 -G LATENCY_MAX=20 -G LATENCY=20 -G WINDOW=1 -G CHECK_DECISION=0 -G CHECK_FLIGHT=0 -G COVER_LEVEL=7
 prep -top trigger_bmc_harness
 
 [files]
@@ -16,6 +16,7 @@ rtl/tk_fifo.v
 rtl/tk_secded_dec.v
 rtl/tk_secded_enc.v
 rtl/tk_sync_2ff.v
+rtl/tk_sync_vote.v
 rtl/tk_tmr_reg.v
 rtl/tk_trigger.v
 rtl/tk_trigger_deadtime.v

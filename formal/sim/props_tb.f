@@ -2,6 +2,7 @@
 +define+TK_PROOF
 -Irtl
 rtl/tk_sync_2ff.v
+rtl/tk_sync_vote.v
 rtl/tk_tmr_reg.v
 rtl/tk_fifo.v
 rtl/tk_secded_enc.v

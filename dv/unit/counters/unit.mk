@@ -6,7 +6,8 @@ VERILATOR ?= verilator
 COUNTERS_TESTS := counters counters_upset counters_stuck
 TESTS += $(COUNTERS_TESTS)
 
-COUNTERS_RTL := rtl/tk_counters.v rtl/tk_counters_count.v rtl/tk_timetag.v rtl/tk_tmr_reg.v rtl/tk_sync_2ff.v
+COUNTERS_RTL := rtl/tk_counters.v rtl/tk_counters_count.v rtl/tk_timetag.v rtl/tk_tmr_reg.v rtl/tk_sync_2ff.v \
+	rtl/tk_sync_vote.v
 COUNTERS_TB := dv/unit/counters/tb_counters.sv dv/checkers/tk_counters_chk.sv
 
 $(BUILD)/counters/%/Vtb_counters: $(COUNTERS_RTL) $(COUNTERS_TB) rtl/tk_defs.vh

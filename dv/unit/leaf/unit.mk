@@ -23,6 +23,8 @@ LEAF_MODELS_2P := dv/models/RM_IHPSG13_2P_256x32_c2_bm_bist.v
 
 LEAF_SYNC_FILES := rtl/tk_sync_2ff.v rtl/tk_reset_sync.v $(LEAF_DIR)/tk_sync_tb.sv
 LEAF_SYNC_CHECKERS := dv/checkers/tk_sync_2ff_chk.sv
+LEAF_VOTE_FILES := rtl/tk_sync_2ff.v rtl/tk_sync_vote.v $(LEAF_DIR)/tk_sync_vote_tb.sv
+LEAF_VOTE_CHECKERS := dv/checkers/tk_sync_vote_chk.sv
 LEAF_TMR_FILES := rtl/tk_tmr_reg.v $(LEAF_DIR)/tk_tmr_reg_lane.sv $(LEAF_DIR)/tk_tmr_reg_tb.sv
 LEAF_TMR_CHECKERS := dv/checkers/tk_tmr_reg_chk.sv
 LEAF_SECDED_FILES := rtl/tk_secded_enc.v rtl/tk_secded_dec.v $(LEAF_DIR)/tk_secded_lane.sv \
@@ -39,8 +41,8 @@ LEAF_RAM_1R1W_CHECKERS := dv/checkers/tk_ram_1r1w_chk.sv
 # Last commit with the original SEC-DED mask functions, kept as the reference
 LEAF_SECDED_REF := ac3d9c02604c2bc0dc669ac7a59ffaa16dd73bfc
 
-LEAF_VERILATOR_TESTS := leaf_sync leaf_tmr leaf_secded leaf_fifo leaf_ram_sp leaf_ram_1r1w
-LEAF_ICARUS_TESTS := leaf_sync_iv leaf_tmr_iv leaf_secded_iv leaf_fifo_iv leaf_ram_sp_iv leaf_ram_1r1w_iv
+LEAF_VERILATOR_TESTS := leaf_sync leaf_sync_vote leaf_tmr leaf_secded leaf_fifo leaf_ram_sp leaf_ram_1r1w
+LEAF_ICARUS_TESTS := leaf_sync_iv leaf_sync_vote_iv leaf_tmr_iv leaf_secded_iv leaf_fifo_iv leaf_ram_sp_iv leaf_ram_1r1w_iv
 LEAF_TESTS := $(LEAF_VERILATOR_TESTS) $(LEAF_ICARUS_TESTS) leaf_fifo_chk leaf_tmr_keep leaf_secded_masks
 
 TESTS += $(LEAF_TESTS)
@@ -99,6 +101,13 @@ test-leaf_sync: LEAF_NAME = leaf_sync
 test-leaf_sync: LEAF_FILES = $(LEAF_SYNC_FILES) $(LEAF_SYNC_CHECKERS)
 test-leaf_sync_iv: LEAF_NAME = leaf_sync_iv
 test-leaf_sync_iv: LEAF_FILES = $(LEAF_SYNC_FILES)
+
+# The copies' own checkers stay out, because the flips break each copy's latency on purpose
+test-leaf_sync_vote test-leaf_sync_vote_iv: LEAF_TOP = tk_sync_vote_tb
+test-leaf_sync_vote: LEAF_NAME = leaf_sync_vote
+test-leaf_sync_vote: LEAF_FILES = $(LEAF_VOTE_FILES) $(LEAF_VOTE_CHECKERS)
+test-leaf_sync_vote_iv: LEAF_NAME = leaf_sync_vote_iv
+test-leaf_sync_vote_iv: LEAF_FILES = $(LEAF_VOTE_FILES)
 
 test-leaf_tmr test-leaf_tmr_iv: LEAF_TOP = tk_tmr_reg_tb
 test-leaf_tmr: LEAF_NAME = leaf_tmr
