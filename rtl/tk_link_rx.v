@@ -99,37 +99,50 @@ module tk_link_rx (
   wire window_sync_ok = (window_reg[SYNC_MSB-:8] == `TK_SYNC_BYTE);
   wire window_crc_ok = (window_reg[CRC_MSB-:8] == crc_calc);
 
-  // Register the check result with the frame fields
-  reg eval_sync_ok_reg;
-  reg eval_crc_ok_reg;
-  reg [SEQ_W-1:0] eval_seq_reg;
-  reg [FLAGS_W-1:0] eval_flags_reg;
-  reg [7:0] eval_tkr_x_reg;
-  reg [7:0] eval_tkr_y_reg;
-  reg [7:0] eval_cal_lo_reg;
-  reg [7:0] eval_cal_hi_reg;
+  // Register the check result with the frame fields, triplicated because nothing checks
+  // the fields again after the CRC. The voted values keep the register names.
+  localparam EVAL_W = 2 + SEQ_W + FLAGS_W + 4 * 8;
 
-  always @(posedge clk) begin
-    if (clear) begin
-      eval_sync_ok_reg <= 1'b0;
-      eval_crc_ok_reg <= 1'b0;
-      eval_seq_reg <= {SEQ_W{1'b0}};
-      eval_flags_reg <= {FLAGS_W{1'b0}};
-      eval_tkr_x_reg <= 8'h00;
-      eval_tkr_y_reg <= 8'h00;
-      eval_cal_lo_reg <= 8'h00;
-      eval_cal_hi_reg <= 8'h00;
-    end else begin
-      eval_sync_ok_reg <= window_sync_ok;
-      eval_crc_ok_reg <= window_crc_ok;
-      eval_seq_reg <= window_reg[SEQ_MSB-:SEQ_W];
-      eval_flags_reg <= window_reg[FLAGS_MSB-:FLAGS_W];
-      eval_tkr_x_reg <= window_reg[TKR_X_MSB-:8];
-      eval_tkr_y_reg <= window_reg[TKR_Y_MSB-:8];
-      eval_cal_lo_reg <= window_reg[CAL_LO_MSB-:8];
-      eval_cal_hi_reg <= window_reg[CAL_HI_MSB-:8];
-    end
-  end
+  wire eval_sync_ok_reg;
+  wire eval_crc_ok_reg;
+  wire [SEQ_W-1:0] eval_seq_reg;
+  wire [FLAGS_W-1:0] eval_flags_reg;
+  wire [7:0] eval_tkr_x_reg;
+  wire [7:0] eval_tkr_y_reg;
+  wire [7:0] eval_cal_lo_reg;
+  wire [7:0] eval_cal_hi_reg;
+
+  wire [EVAL_W-1:0] eval_fields = {
+    window_sync_ok,
+    window_crc_ok,
+    window_reg[SEQ_MSB-:SEQ_W],
+    window_reg[FLAGS_MSB-:FLAGS_W],
+    window_reg[TKR_X_MSB-:8],
+    window_reg[TKR_Y_MSB-:8],
+    window_reg[CAL_LO_MSB-:8],
+    window_reg[CAL_HI_MSB-:8]
+  };
+  wire eval_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(EVAL_W)
+  ) u_eval (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_i(1'b1),
+      .d_i(local_rst_i ? {EVAL_W{1'b0}} : eval_fields),
+      .q_o({
+        eval_sync_ok_reg,
+        eval_crc_ok_reg,
+        eval_seq_reg,
+        eval_flags_reg,
+        eval_tkr_x_reg,
+        eval_tkr_y_reg,
+        eval_cal_lo_reg,
+        eval_cal_hi_reg
+      }),
+      .mismatch_o(eval_mismatch)
+  );
 
   wire eval_good = eval_sync_ok_reg & eval_crc_ok_reg;
 
@@ -245,14 +258,16 @@ module tk_link_rx (
     end
   end
 
-  // Tower state
+  // Tower state, triplicated because it holds a frame's primitives for the whole frame period
+  localparam STATE_W = 1 + 4 * 8 + FLAGS_W;
+
   reg frame_stb_reg;
-  reg tower_known_reg;
-  reg [7:0] tkr_x_reg;
-  reg [7:0] tkr_y_reg;
-  reg [7:0] cal_lo_reg;
-  reg [7:0] cal_hi_reg;
-  reg [FLAGS_W-1:0] fe_flags_reg;
+  wire tower_known_reg;
+  wire [7:0] tkr_x_reg;
+  wire [7:0] tkr_y_reg;
+  wire [7:0] cal_lo_reg;
+  wire [7:0] cal_hi_reg;
+  wire [FLAGS_W-1:0] fe_flags_reg;
 
   wire frame_known = accept & ~eval_flags_reg[`TK_FE_FLAG_ERROR] & ~settle_i;
   wire state_set = tower_known_reg | locked_reg | (|fe_flags_reg);
@@ -266,25 +281,51 @@ module tk_link_rx (
     end
   end
 
-  always @(posedge clk) begin
-    if (clear) begin
-      tower_known_reg <= 1'b0;
-      tkr_x_reg <= 8'h00;
-      tkr_y_reg <= 8'h00;
-      cal_lo_reg <= 8'h00;
-      cal_hi_reg <= 8'h00;
-      fe_flags_reg <= {FLAGS_W{1'b0}};
+  reg tower_known_next;
+  reg [7:0] tkr_x_next;
+  reg [7:0] tkr_y_next;
+  reg [7:0] cal_lo_next;
+  reg [7:0] cal_hi_next;
+  reg [FLAGS_W-1:0] fe_flags_next;
+
+  always @* begin
+    tower_known_next = tower_known_reg;
+    tkr_x_next = tkr_x_reg;
+    tkr_y_next = tkr_y_reg;
+    cal_lo_next = cal_lo_reg;
+    cal_hi_next = cal_hi_reg;
+    fe_flags_next = fe_flags_reg;
+    if (local_rst_i) begin
+      tower_known_next = 1'b0;
+      tkr_x_next = 8'h00;
+      tkr_y_next = 8'h00;
+      cal_lo_next = 8'h00;
+      cal_hi_next = 8'h00;
+      fe_flags_next = {FLAGS_W{1'b0}};
     end else if (update) begin
-      tower_known_reg <= frame_known;
-      tkr_x_reg <= frame_known ? eval_tkr_x_reg : 8'h00;
-      tkr_y_reg <= frame_known ? eval_tkr_y_reg : 8'h00;
-      cal_lo_reg <= frame_known ? eval_cal_lo_reg : 8'h00;
-      cal_hi_reg <= frame_known ? eval_cal_hi_reg : 8'h00;
+      tower_known_next = frame_known;
+      tkr_x_next = frame_known ? eval_tkr_x_reg : 8'h00;
+      tkr_y_next = frame_known ? eval_tkr_y_reg : 8'h00;
+      cal_lo_next = frame_known ? eval_cal_lo_reg : 8'h00;
+      cal_hi_next = frame_known ? eval_cal_hi_reg : 8'h00;
       if (accept) begin
-        fe_flags_reg <= eval_flags_reg;
+        fe_flags_next = eval_flags_reg;
       end
     end
   end
+
+  wire state_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(STATE_W)
+  ) u_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_i(1'b1),
+      .d_i({tower_known_next, tkr_x_next, tkr_y_next, cal_lo_next, cal_hi_next, fe_flags_next}),
+      .q_o({tower_known_reg, tkr_x_reg, tkr_y_reg, cal_lo_reg, cal_hi_reg, fe_flags_reg}),
+      .mismatch_o(state_mismatch)
+  );
 
   // Outputs
   assign frame_stb_o = frame_stb_reg;
@@ -300,6 +341,6 @@ module tk_link_rx (
   assign seq_errors_o = seq_errors_reg;
   assign lock_losses_o = lock_losses_reg;
   assign heartbeat_o = heartbeat_reg;
-  assign tmr_mismatch_o = slot_mismatch | lock_mismatch;
+  assign tmr_mismatch_o = slot_mismatch | lock_mismatch | eval_mismatch | state_mismatch;
 
 endmodule

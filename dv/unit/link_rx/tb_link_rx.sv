@@ -155,14 +155,21 @@ module tb_link_rx;
   reg [2:0] stuck_slot;
   bit lr_seen_since_hb = 0;
 
-  // Upsets of one copy of the lock triplet during random traffic, from a generator of their own
-  // so that the traffic is drawn as without them
+  // Upsets of one copy of a receiver triplet during random traffic, from a generator of their
+  // own so that the traffic is drawn as without them
+  localparam TRIPLETS = 4;
+  localparam SLOT_W = 3;
   localparam LOCK_W = 10;
+  localparam EVAL_W = 42;
+  localparam STATE_W = 37;
+
+  string triplet_names[TRIPLETS] = '{"slot", "lock", "evaluated fields", "tower state"};
+  integer triplet_widths[TRIPLETS] = '{SLOT_W, LOCK_W, EVAL_W, STATE_W};
 
   bit upset_on = 1'b0;
   integer n_upsets = 0;
   integer n_upsets_checked = 0;
-  integer n_upsets_locked = 0;
+  integer n_upsets_locked[TRIPLETS] = '{0, 0, 0, 0};
   reg [63:0] upset_rng = 64'h9E37_79B9_7F4A_7C15;
 
   function automatic [31:0] upset_rnd(input integer bound);
@@ -172,21 +179,34 @@ module tb_link_rx;
     upset_rnd = 32'(upset_rng[62:31] % 32'(bound));
   endfunction
 
-  task automatic flip_lock(input integer copy, input [3:0] bit_index);
-    case (copy)
-      0: dut.u_lock.copy0_reg[bit_index] = ~dut.u_lock.copy0_reg[bit_index];
-      1: dut.u_lock.copy1_reg[bit_index] = ~dut.u_lock.copy1_reg[bit_index];
-      default: dut.u_lock.copy2_reg[bit_index] = ~dut.u_lock.copy2_reg[bit_index];
+  task automatic flip_copy(input integer triplet, input integer copy, input [5:0] bit_index);
+    reg [EVAL_W-1:0] mask;
+    mask = EVAL_W'(1) << bit_index;
+    case (triplet * 3 + copy)
+      0: dut.u_slot.copy0_reg = dut.u_slot.copy0_reg ^ mask[SLOT_W-1:0];
+      1: dut.u_slot.copy1_reg = dut.u_slot.copy1_reg ^ mask[SLOT_W-1:0];
+      2: dut.u_slot.copy2_reg = dut.u_slot.copy2_reg ^ mask[SLOT_W-1:0];
+      3: dut.u_lock.copy0_reg = dut.u_lock.copy0_reg ^ mask[LOCK_W-1:0];
+      4: dut.u_lock.copy1_reg = dut.u_lock.copy1_reg ^ mask[LOCK_W-1:0];
+      5: dut.u_lock.copy2_reg = dut.u_lock.copy2_reg ^ mask[LOCK_W-1:0];
+      6: dut.u_eval.copy0_reg = dut.u_eval.copy0_reg ^ mask;
+      7: dut.u_eval.copy1_reg = dut.u_eval.copy1_reg ^ mask;
+      8: dut.u_eval.copy2_reg = dut.u_eval.copy2_reg ^ mask;
+      9: dut.u_state.copy0_reg = dut.u_state.copy0_reg ^ mask[STATE_W-1:0];
+      10: dut.u_state.copy1_reg = dut.u_state.copy1_reg ^ mask[STATE_W-1:0];
+      default: dut.u_state.copy2_reg = dut.u_state.copy2_reg ^ mask[STATE_W-1:0];
     endcase
   endtask
 
   // Flip in the middle of a cycle, so the copies disagree during that cycle only
   always @(posedge clk) begin
     if (upset_on && upset_rnd(24) == 0) begin
+      integer triplet;
       #1;
-      flip_lock(upset_rnd(3), 4'(upset_rnd(LOCK_W)));
+      triplet = integer'(upset_rnd(TRIPLETS));
+      flip_copy(triplet, integer'(upset_rnd(3)), 6'(upset_rnd(triplet_widths[triplet])));
       n_upsets++;
-      if (locked) n_upsets_locked++;
+      if (locked) n_upsets_locked[triplet]++;
     end
   end
 
@@ -610,7 +630,7 @@ module tb_link_rx;
     expect_true(tower_known && locked, "known again after settle");
 
     // Seeded random traffic
-    $display("[%0d] random traffic with upsets of the lock triplet", cyc);
+    $display("[%0d] random traffic with upsets of the receiver triplets", cyc);
     upset_on = 1'b1;
     for (i = 0; i < 6000; i++) begin
       k = rnd(100);
@@ -643,7 +663,13 @@ module tb_link_rx;
     end
     upset_on = 1'b0;
     silence(40);
-    $display("[%0d] %0d lock upsets, %0d while locked", cyc, n_upsets, n_upsets_locked);
+    $display("[%0d] %0d upsets", cyc, n_upsets);
+    for (i = 0; i < TRIPLETS; i++) begin
+      $display("[%0d] %0d upsets of the %0s while locked", cyc, n_upsets_locked[i],
+               triplet_names[i]);
+      expect_true(n_upsets_locked[i] >= 300, $sformatf("too few upsets of the %0s", triplet_names[i]
+                  ));
+    end
 
     // One receiver pushed out of step: it still beats, but the group never does until the
     // local reset of the group. The model is left behind from here on.
@@ -683,7 +709,7 @@ module tb_link_rx;
     $display("[%0d] errors seen: CRC %0d, sync %0d, sequence %0d, lock losses %0d", cyc, n_crc,
              n_sync, n_seq, n_loss);
     if (n_locks < 50 || n_fe_error < 20 || n_settle_forced < 5 || n_rst_strobe < 3 || n_crc < 20 ||
-        n_sync < 20 || n_seq < 20 || n_loss < 20 || n_upsets_locked < 500)
+        n_sync < 20 || n_seq < 20 || n_loss < 20)
       fail_now("random traffic did not reach every case");
     if (errors != 0) fail_now($sformatf("%0d mismatches", errors));
     $display("PASS link_rx");
