@@ -28,19 +28,17 @@ Unit           Group                                                       Worst
 COND           Readout synchronizers (two flops per readout)               One cycle of a false or lost level, which the glitch filter passes at width 1   No
 COND           Glitch filter, holdoff and A/B merge state per readout      One false or lost tile hit, which can change one decision without a flag        No
 LINK           Byte window and frame check registers                       A frame that fails its CRC reads unknown, flagged as UNKNOWN_TOWER               Yes
-LINK           Evaluated fields after the CRC check                        One frame's tower state wrong, which can change one decision without a flag     No
-LINK           Lock flag, lock slot, expected sequence, discard count      Lock drops, and the tower reads unknown for a few frames with no fault logged   Yes
+LINK           Hunt history of the eight byte positions                    A lock taken one frame late, the tower unknown meanwhile                        Yes
+LINK           CRC, sync, sequence and lock-loss counters                  One link error count wrong until the link group is reset                        No
+LINK           Frame strobe                                                None, because no unit reads the strobe                                          Yes
 HEALTH         Rate memory wrapper ``bypass_reg``                          Caught by the sweep parity, except at the first visit after a local reset       No
 COINC          Tile and tower delay lines, taps and output registers       One tile or tower state wrong for one cycle, which can open a window            No
 COINC          Stretchers, condition stage and edge detector history       One summary bit or one opener edge wrong, changing one decision                 No
-COINC          Window t0 and summary registers of ``tk_trig_window``       The open event's t0 or summary wrong, so its decision cycle or class changes    No
 SPIKE          Edge detector, pending counts and spike vectors             The spikes of one or more ticks change without a flag                          No
 SPIKE          Drop count adder pipeline                                   SPIKE_OVERFLOW off by the dropped hits of one cycle                            No
 L1, L2         Spike latches, gated weights, accumulators, membranes,      The spikes of the following ticks change without a flag                        No
                refractory counts, decoded rows, parameter copies
 L1, L2         Host read data and status (NN_RDATA, NN_WSTATUS)            The last weight read reads wrong until the next read                           No
-TRIGGER        ``busy_i`` synchronizer (two flops)                         One cycle of busy flipped, so one cycle is counted dead or live wrongly         No
-                                                                           and the event due then can change to or from DEAD
 CFG            ``s_apb_prdata``                                            One APB read returns a wrong value                                             No
 CFG            Check pipeline of ``tk_cfg_check``                         A good commit is refused, or a host's out-of-range word passes the check        No
 CFG            Shadow read code and scrub write-back buffer                A word written back with one flipped bit, corrected at the next visit          Yes
@@ -48,16 +46,24 @@ CFG            ``rd_single_o`` of the shadow                               CFG_E
 CFG            Running CRC of the sweep                                    One pass spoiled, which the two-pass rule absorbs                              Yes
 EVT_OUT        Message records of the queue                                One field of one message wrong, under a CRC-32 computed over the wrong word     No
 EVT_OUT        Output data register and CRC register                       One word of one message wrong, or its CRC word wrong so the receiver drops it   No
-COUNT          ``pps_i`` synchronizer (two flops)                          One false PPS edge, taken as an early pulse or a phase step                     No
 COUNT          Step check registers of the time tag                        One missed COUNT beat                                                          Yes
 All            Heartbeat output registers                                  One extra or missing beat. It can time out only a unit whose WD_TIMEOUT is      Yes
                                                                            at most twice its beat interval (HEALTH at the lowest legal value, 64)
 All            Mismatch output registers                                   One UPSET_COUNT step too many or too few                                       No
 =============  ==========================================================  ==============================================================================  ====
 
-The two-flop synchronizers of asynchronous inputs cannot be voted before the
-edge is known. Their upset acts on the block exactly as a one-cycle glitch on
-the input would.
+Each readout has a single two-flop synchronizer, and its upset acts on the
+block exactly as a one-cycle glitch on the readout would.
+
+The ``busy_i`` and ``pps_i`` synchronizers are three two-flop copies behind a
+bitwise vote (``tk_sync_vote``). One upset in any of their six flops is
+outvoted, so it gives no false busy level and no false PPS edge. The copies are
+not refreshed from the vote, but every flop reloads from the input or the flop
+before it, so an upset leaves its copy within two cycles. The latency stays
+two cycles. When an input edge meets the clock edge, each copy can resolve it
+one cycle early or late on its own, and the vote then takes the edge in one of
+those two cycles, as a single synchronizer would. Because such a disagreement
+is legal, the copies report no mismatch and add nothing to UPSET_COUNT.
 
 Upsets in two copies of one triplet, or two bits of one SEC-DED word, are
 outside the bar. The specification gives the residual limit of each stored
@@ -77,3 +83,6 @@ memory bits by hierarchical name pattern during events, commits, scrubbing and
 host accesses, and check decisions, messages, counts, read-backs, PREADY and
 UPSET_COUNT against the model. The testbench reaches only triplet copies and
 memory arrays, so the unprotected flops above are not upset at the top level.
+The voted synchronizer has a leaf test of its own (``leaf_sync_vote`` and
+``leaf_sync_vote_iv``) that flips each of its flops in turn and checks the
+voted output every cycle.
