@@ -34,6 +34,7 @@ LINK           Frame strobe                                                None,
 HEALTH         Rate memory wrapper ``bypass_reg``                          Caught by the sweep parity, except at the first visit after a local reset       No
 COINC          Tile and tower delay lines, taps and output registers       One tile or tower state wrong for one cycle, which can open a window            No
 COINC          Stretchers, condition stage and edge detector history       One summary bit or one opener edge wrong, changing one decision                 No
+COINC          Periodic pulse counter and its decoded period               Every later periodic pulse shifted until the next host commit or safe load      No
 SPIKE          Edge detector, pending counts and spike vectors             The spikes of one or more ticks change without a flag                          No
 SPIKE          Drop count adder pipeline                                   SPIKE_OVERFLOW off by the dropped hits of one cycle                            No
 L1, L2         Spike latches, gated weights, accumulators, membranes,      The spikes of the following ticks change without a flag                        No
