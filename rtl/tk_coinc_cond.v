@@ -69,22 +69,22 @@ module tk_coinc_cond #(
   reg periodic_reg;
   wire restart = restart_i | restart_reg;
   wire reload = restart | periodic_reg;
-  wire remain_one = (remain_reg == {{(`TK_CAL_PERIOD_W - 1) {1'b0}}, 1'b1});
+  wire remain_due = (remain_reg == {{(`TK_CAL_PERIOD_W - 2) {1'b0}}, 2'b10});
 
-  // Decode the period a cycle ahead, so the late flush meets only the reload
-  // select. The active set is stable for at least one cycle before a flush,
-  // and these registers reload every cycle, through reset as well.
-  reg [`TK_CAL_PERIOD_W-1:0] period_last_reg;
+  // Decode the period a cycle ahead, and count from P down to 2, so the period
+  // takes no decrement on its way in. The active set is stable for a cycle before
+  // a flush, and these registers reload every cycle, through reset as well.
+  reg [`TK_CAL_PERIOD_W-1:0] period_reg;
   reg period_one_reg;
   reg period_on_reg;
 
   always @(posedge clk) begin
-    period_last_reg <= cfg_cal_period_i - 1'b1;
-    period_one_reg  <= (cfg_cal_period_i == {{(`TK_CAL_PERIOD_W - 1) {1'b0}}, 1'b1});
-    period_on_reg   <= |cfg_cal_period_i;
+    period_reg     <= cfg_cal_period_i;
+    period_one_reg <= (cfg_cal_period_i == {{(`TK_CAL_PERIOD_W - 1) {1'b0}}, 1'b1});
+    period_on_reg  <= |cfg_cal_period_i;
   end
 
-  wire periodic_next = period_on_reg & (reload ? period_one_reg : remain_one);
+  wire periodic_next = period_on_reg & (reload ? period_one_reg : remain_due);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -93,7 +93,7 @@ module tk_coinc_cond #(
       periodic_reg <= 1'b0;
     end else begin
       restart_reg  <= 1'b0;
-      remain_reg   <= reload ? period_last_reg : remain_reg - 1'b1;
+      remain_reg   <= reload ? period_reg : remain_reg - 1'b1;
       periodic_reg <= periodic_next;
     end
   end
