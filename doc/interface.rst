@@ -427,12 +427,13 @@ memory write word and the pending write-back are held as SEC-DED words, so an
 upset in one of them is stored as a single-bit error of that row, which is
 corrected when the row is read, written back and counted as a correction. An
 upset in the register that takes a row from its memory is handled the same
-way. An upset in the read data or read status register of a host port changes
-that one read only. The spike inputs, pending counts and spike vectors, the
-accumulators, membranes and refractory counts, the decoded rows and the local
-copies of the neuron parameters are not protected, so an upset in one of them
-can change the spikes of the following ticks without a flag. An upset in the
-adder pipeline of the spike drops can change the drop count.
+way. The read data and read status registers of each host port are
+triplicated, so an upset in them changes no read. The spike inputs, pending
+counts and spike vectors, the accumulators, membranes and refractory counts,
+the decoded rows and the local copies of the neuron parameters are not
+protected, so an upset in one of them can change the spikes of the following
+ticks without a flag. An upset in the adder pipeline of the spike drops can
+change the drop count.
 
 Decision
 ~~~~~~~~

@@ -259,17 +259,23 @@ module tk_neuron_bank #(
       .mismatch_o(new_mark_mismatch)
   );
 
-  // Gather the triplet mismatches
-  reg mismatch_reg;
+  // Gather the triplet mismatches. The gathering register is a triplet
+  // too, so an upset in it is counted once like any other.
+  wire any_mismatch = single_mismatch || double_mismatch || mark_mismatch || scrub_mismatch ||
+      port_mismatch || corrected_mismatch || new_mark_mismatch;
+  wire mismatch_reg;
+  wire own_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mismatch_reg <= 1'b0;
-    end else begin
-      mismatch_reg <= single_mismatch || double_mismatch || mark_mismatch || scrub_mismatch ||
-          port_mismatch || corrected_mismatch || new_mark_mismatch;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_mismatch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (any_mismatch || own_mismatch),
+      .q_o       (mismatch_reg),
+      .mismatch_o(own_mismatch)
+  );
 
   // The stored word leaves its top bit zero
   wire unused_top = ram_rdata[`TK_ROW_W-1];

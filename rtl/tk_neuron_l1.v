@@ -463,20 +463,25 @@ module tk_neuron_l1 #(
   // The schedule follows the time base, so the handover strobe is not needed
   wire unused_inputs = &{1'b0, spk_valid_i, host_row[`TK_WADDR_ROW_W-1:2]};
 
-  // Gather the triplet mismatches of the layer
-  reg  tmr_mismatch_reg;
+  // Gather the triplet mismatches of the layer. The gathering register is a triplet
+  // too, so an upset in it is counted once like any other.
+  wire any_mismatch = phase_mismatch || schedule_mismatch || init_mismatch || in_flags_mismatch ||
+      tick_in_mismatch || flush_delay_mismatch || held_mismatch || port_mismatch ||
+      (|core_mismatch) || uncorr_mismatch || primed_mismatch || output_mismatch ||
+      increment_mismatch || fault_mismatch || corrected_mismatch || uncorrectable_mismatch;
+  wire tmr_mismatch_reg;
+  wire own_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tmr_mismatch_reg <= 1'b0;
-    end else begin
-      tmr_mismatch_reg <= phase_mismatch || schedule_mismatch || init_mismatch ||
-          in_flags_mismatch || tick_in_mismatch || flush_delay_mismatch || held_mismatch ||
-          port_mismatch || (|core_mismatch) || uncorr_mismatch || primed_mismatch ||
-          output_mismatch || increment_mismatch || fault_mismatch || corrected_mismatch ||
-          uncorrectable_mismatch;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_mismatch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (any_mismatch || own_mismatch),
+      .q_o       (tmr_mismatch_reg),
+      .mismatch_o(own_mismatch)
+  );
 
   assign l1_valid_o = valid_reg;
   assign l1_flags_o = flags_reg;

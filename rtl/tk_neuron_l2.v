@@ -474,20 +474,25 @@ module tk_neuron_l2 #(
   // Inputs not needed by the phase-driven schedule
   wire unused_inputs = &{1'b0, host_row};
 
-  // Gather the triplet mismatches of the layer
-  reg  tmr_mismatch_reg;
+  // Gather the triplet mismatches of the layer. The gathering register is a triplet
+  // too, so an upset in it is counted once like any other.
+  wire any_mismatch = phase_mismatch || schedule_mismatch || init_mismatch || in_flags_mismatch ||
+      tick_in_mismatch || held_mismatch || port_mismatch || (|out_mismatch) || uncorr_mismatch ||
+      tick_flags_mismatch || primed_mismatch || output_mismatch || increment_mismatch ||
+      fault_mismatch || corrected_mismatch || uncorrectable_mismatch;
+  wire tmr_mismatch_reg;
+  wire own_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tmr_mismatch_reg <= 1'b0;
-    end else begin
-      tmr_mismatch_reg <= phase_mismatch || schedule_mismatch || init_mismatch ||
-          in_flags_mismatch || tick_in_mismatch || held_mismatch || port_mismatch ||
-          (|out_mismatch) || uncorr_mismatch || tick_flags_mismatch || primed_mismatch ||
-          output_mismatch || increment_mismatch || fault_mismatch || corrected_mismatch ||
-          uncorrectable_mismatch;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_mismatch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (any_mismatch || own_mismatch),
+      .q_o       (tmr_mismatch_reg),
+      .mismatch_o(own_mismatch)
+  );
 
   assign nn_valid_o = valid_reg;
   assign nn_spikes_o = spikes_reg;

@@ -255,16 +255,22 @@ module tk_spike_enc #(
 
   wire unused_timebase = &{1'b0, timebase_i[`TK_TIMEBASE_W-1:SW]};
 
-  // Gather the triplet mismatches
-  reg  tmr_mismatch_reg;
+  // Gather the triplet mismatches. The gathering register is a triplet
+  // too, so an upset in it is counted once like any other.
+  wire any_mismatch = phase_mismatch || last_mismatch || run_mismatch || output_mismatch;
+  wire tmr_mismatch_reg;
+  wire own_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tmr_mismatch_reg <= 1'b0;
-    end else begin
-      tmr_mismatch_reg <= phase_mismatch || last_mismatch || run_mismatch || output_mismatch;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_mismatch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (any_mismatch || own_mismatch),
+      .q_o       (tmr_mismatch_reg),
+      .mismatch_o(own_mismatch)
+  );
 
   assign spk_valid_o = valid_reg;
   assign spk_vec_o = vec_reg;

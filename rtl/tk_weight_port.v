@@ -54,8 +54,8 @@ module tk_weight_port #(
   wire [IW-1:0] idx_reg;
   wire [RW-1:0] row_reg;
   reg [CODE_W-1:0] code_reg;
-  reg [DW-1:0] rdata_reg;
-  reg [1:0] status_reg;
+  wire [DW-1:0] rdata_reg;
+  wire [1:0] status_reg;
 
   // Slot of the addressed row and its phases
   wire [SW-1:0] row_slot = row_reg[SLOT_LSB+:SW];
@@ -140,27 +140,48 @@ module tk_weight_port #(
     end
   end
 
-  // Read data as corrected in the compute slot
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rdata_reg  <= {DW{1'b0}};
-      status_reg <= 2'b00;
-    end else if (capture) begin
-      rdata_reg  <= rd_data_i;
-      status_reg <= {rd_double_i, rd_single_i && !rd_double_i};
-    end
-  end
+  // Read data as corrected in the compute slot. Data and status are triplicated, because an
+  // upset would return a wrong row for every poll of the last read.
+  wire rdata_mismatch;
+  wire status_mismatch;
 
-  // Gather the triplet mismatches
-  reg mismatch_reg;
+  tk_tmr_reg #(
+      .WIDTH(DW)
+  ) u_rdata (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (capture),
+      .d_i       (rd_data_i),
+      .q_o       (rdata_reg),
+      .mismatch_o(rdata_mismatch)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mismatch_reg <= 1'b0;
-    end else begin
-      mismatch_reg <= state_mismatch || request_mismatch;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(2)
+  ) u_wstatus (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (capture),
+      .d_i       ({rd_double_i, rd_single_i && !rd_double_i}),
+      .q_o       (status_reg),
+      .mismatch_o(status_mismatch)
+  );
+
+  // Gather the triplet mismatches. The gathering register is a triplet
+  // too, so an upset in it is counted once like any other.
+  wire mismatch_reg;
+  wire own_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_mismatch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_i(1'b1),
+      .d_i(state_mismatch || request_mismatch || rdata_mismatch || status_mismatch || own_mismatch),
+      .q_o(mismatch_reg),
+      .mismatch_o(own_mismatch)
+  );
 
   assign wt_ack_o = (state_reg == ST_ACK);
   assign wt_err_o = (state_reg == ST_ACK) && refused;

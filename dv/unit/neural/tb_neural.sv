@@ -630,11 +630,16 @@ module tb_neural;
     endcase
 
   // Sequencer and per-tick flag triplets, returning the unit upset
-  localparam N_CONTROL = 28;
+  localparam N_CONTROL = 31;
 
   task automatic upset_control(int target, int unsigned r, output int unit);
     unit = target < 4 ? U_ENC : ((target < 15 || target == 26) ? U_L1 : U_L2);
+    if (target == 28) unit = U_ENC;
+    if (target == 29) unit = U_L1;
     case (target)
+      28: `TB_FLIP(u_spike_enc.u_mismatch, r)
+      29: `TB_FLIP(u_neuron_l1.u_mismatch, r)
+      30: `TB_FLIP(u_neuron_l2.u_mismatch, r)
       26: `TB_FLIP(u_neuron_l1.g_core[5].u_core.u_phase, r)
       27: `TB_FLIP(u_neuron_l2.g_out[9].u_out.u_phase, r)
       0: `TB_FLIP(u_spike_enc.u_phase, r)
@@ -669,13 +674,17 @@ module tb_neural;
   // Port, memory port and write-back registers of layer-1 core 2 and layer-2 output 3. The
   // triplets return their unit; the code words (write word, held host row, held write-back)
   // return -1, as they raise no mismatch.
-  localparam N_PORT = 14;
+  localparam N_PORT = 18;
 
   task automatic upset_port(int target, int unsigned r, output int unit);
     int b;
     b = int'((r / 3) % 63);
-    unit = target < 7 ? U_L1 : U_L2;
+    unit = (target < 7 || target == 14 || target == 15) ? U_L1 : U_L2;
     case (target)
+      14: `TB_FLIP(u_neuron_l1.u_port.u_mismatch, r)
+      15: `TB_FLIP(u_neuron_l1.g_core[2].u_core.g_bank[1].u_bank.u_mismatch, r)
+      16: `TB_FLIP(u_neuron_l2.u_port.u_mismatch, r)
+      17: `TB_FLIP(u_neuron_l2.g_out[3].u_out.u_bank.u_mismatch, r)
       0: `TB_FLIP(u_neuron_l1.u_port.u_state, r)
       1: `TB_FLIP(u_neuron_l1.u_port.u_request, r)
       2: begin
@@ -1041,7 +1050,7 @@ module tb_neural;
         int unit;
         int unsigned r;
         target = t % N_PORT;
-        layer = target < 7 ? 0 : 1;
+        layer = (target < 7 || target == 14 || target == 15) ? 0 : 1;
         row = layer == 0 ? int'(rnd() % ROWS) : int'(rnd() % N_CORES);
         data = random_row(layer == 0 ? N_SPK : 256);
         delay = int'(rnd() % 24);
@@ -1111,6 +1120,54 @@ module tb_neural;
       hold_s = 1'b0;
       run_ticks(4);
       $display("neural: %0d membrane checks, %0d errors", membrane_checks, errors);
+    end
+
+    // Upsets into the read data and status of both host ports after a read: the read value
+    // stays until the next read, and every upset gives one mismatch pulse
+    $display("neural: read data and status upsets at cycle %0d", cyc);
+    begin
+      int mismatch_before[3];
+      int upsets[3];
+      int bad_reads;
+      upsets = '{0, 0, 0};
+      bad_reads = 0;
+      mismatch_before = mismatch_pulses;
+      for (int t = 0; t < 32; t++) begin
+        int layer;
+        int index;
+        int row;
+        int unsigned r;
+        logic [DW-1:0] expected;
+        layer = t % 2;
+        index = layer == 0 ? int'(rnd() % N_CORES) : int'(rnd() % N_OUT);
+        row = layer == 0 ? int'(rnd() % ROWS) : int'(rnd() % N_CORES);
+        expected = layer == 0 ? l1_row[index][row] : l2_row[index][row];
+        wt_access(0, layer, index, row, '0, err, rdata, status);
+        if (err || rdata !== expected || status[1]) bad_reads++;
+
+        // Flip one copy of the data or the status, then poll the outputs
+        r = rnd();
+        repeat (int'(rnd() % 4)) next_cycle();
+        case (t % 4)
+          0: `TB_FLIP(u_neuron_l1.u_port.u_rdata, r)
+          1: `TB_FLIP(u_neuron_l2.u_port.u_rdata, r)
+          2: `TB_FLIP(u_neuron_l1.u_port.u_wstatus, r)
+          default: `TB_FLIP(u_neuron_l2.u_port.u_wstatus, r)
+        endcase
+        upsets[layer == 0 ? U_L1 : U_L2]++;
+        repeat (4) begin
+          next_cycle();
+          if ((layer == 0 ? l1_rdata : l2_rdata) !== rdata ||
+              (layer == 0 ? l1_status : l2_status) !== status)
+            bad_reads++;
+        end
+      end
+      if (bad_reads != 0) fail($sformatf("%0d reads changed under read data upsets", bad_reads));
+      for (int u = U_L1; u <= U_L2; u++) begin
+        if (mismatch_pulses[u] - mismatch_before[u] != upsets[u])
+          fail($sformatf("unit %0d: %0d mismatch pulses for %0d read data upsets", u,
+                         mismatch_pulses[u] - mismatch_before[u], upsets[u]));
+      end
     end
 
     // Each tick sequencer in turn pushed out of step: its beat stops and its ticks read held
