@@ -566,7 +566,7 @@ Word  Name      Content
 3     TIME_LO   Time tag [31:0]
 4     ENGINES   [15:0] fired engines, [31:16] passed engines
 5     NEURAL    [15:0] neural vector, [31:16] condition summary
-6     CONFIG    [7:0] latency L, [9:8] active mode, other bits zero
+6     CONFIG    [7:0] latency L, [9:8] active mode, [31] QUEUE_UNCORR, other bits zero
 7     CRC       CRC-32 of words 0 to 6
 ====  ========  ===============================================================
 
@@ -586,6 +586,23 @@ after its accept at cycle a, up to and including the cycle of its TLAST
 handshake. The queue has no free slot at cycle n when four are occupied.
 ``m_axis_tvalid`` never falls, and TDATA and TLAST never change, before the
 handshake.
+
+Words 1 to 6 of a queued message are stored as SEC-DED code words of 32 data
+bits each, and every word is decoded as it is loaded into the output register.
+A single-bit error is corrected, so the word is sent as accepted, and it is not
+counted. The stored word keeps its error until the slot takes a new message.
+A word that is uncorrectable when it is loaded is sent with the bits that the
+decoder returns, and QUEUE_UNCORR (CONFIG bit 31) is set in that message. A message
+resent with RETRY is decoded again. The CRC word covers the words as sent, the
+flag included. The word's value in a flagged message is undefined, except that
+the fixed zero bits of TIME_HI and CONFIG stay zero. QUEUE_UNCORR raises no
+fault and changes no count.
+
+The queue pointers and occupancy, the flags of the output register, the word
+index and the QUEUE_UNCORR state of the message being sent are triplicated.
+The output data register and the running CRC are not protected, so an upset in
+one of them changes one word of one message, or its CRC word so that the
+receiver drops the message.
 
 Configuration
 ~~~~~~~~~~~~~

@@ -224,6 +224,7 @@
 `define TK_MSG_W_NEURAL 5
 `define TK_MSG_W_CONFIG 6
 `define TK_MSG_W_CRC 7
+`define TK_MSG_CFG_UNCORR 31
 
 // Identification
 `define TK_ID_VALUE 32'h544B_5452

@@ -38,16 +38,13 @@ module tk_evt_out #(
   localparam HALF_W = 16;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
-  // Lay out one message record, words 1 to 6
-  localparam REC_EVENT = 0;
-  localparam REC_TIME = REC_EVENT + `TK_CNT_W;
-  localparam REC_FIRED = REC_TIME + `TK_TAG_W;
-  localparam REC_PASSED = REC_FIRED + HALF_W;
-  localparam REC_NEURAL = REC_PASSED + HALF_W;
-  localparam REC_SUMMARY = REC_NEURAL + HALF_W;
-  localparam REC_LATENCY = REC_SUMMARY + `TK_SUM_W;
-  localparam REC_MODE = REC_LATENCY + `TK_LAT_W;
-  localparam REC_W = REC_MODE + `TK_MODE_W;
+  `include "tk_secded_width.vh"
+
+  // Hold words 1 to 6 of a message as SEC-DED code words, 32 data bits each
+  localparam REC_WORDS = 6;
+  localparam DATA_W = 32;
+  localparam CODE_W = DATA_W + tk_secded_chk_w(DATA_W);
+  localparam REC_W = REC_WORDS * CODE_W;
 
   wire [HALF_W-1:0] fired_field;
   wire [HALF_W-1:0] passed_field;
@@ -100,6 +97,32 @@ module tk_evt_out #(
   assign occupancy_next = occupancy + {{(OCC_W - 1) {1'b0}}, acc_stb_i} - {{(OCC_W - 1) {1'b0}}, message_done};
   assign msg_room_o = occupancy_next < SLOTS[OCC_W-1:0];
 
+  // Code the words of the accepted event
+  wire [DATA_W*REC_WORDS-1:0] record_data;
+  wire [REC_W-1:0] record_code;
+
+  assign record_data = {
+    {{(DATA_W - `TK_MODE_W - `TK_LAT_W) {1'b0}}, mode_i, latency_i},
+    {summary_i, neural_field},
+    {passed_field, fired_field},
+    time_tag_i[31:0],
+    {{(2 * DATA_W - `TK_TAG_W) {1'b0}}, time_tag_i[`TK_TAG_W-1:32]},
+    event_number_i
+  };
+
+  genvar w;
+
+  generate
+    for (w = 0; w < REC_WORDS; w = w + 1) begin : g_encode
+      tk_secded_enc #(
+          .DATA_W(DATA_W)
+      ) u_enc (
+          .data_i(record_data[w*DATA_W+:DATA_W]),
+          .code_o(record_code[w*CODE_W+:CODE_W])
+      );
+    end
+  endgenerate
+
   // Hold the message slots
   reg [REC_W-1:0] slot_reg[0:SLOTS-1];
   integer slot;
@@ -110,16 +133,7 @@ module tk_evt_out #(
         slot_reg[slot] <= {REC_W{1'b0}};
       end
     end else if (enqueue) begin
-      slot_reg[wr_ptr] <= {
-        mode_i,
-        latency_i,
-        summary_i,
-        neural_field,
-        passed_field,
-        fired_field,
-        time_tag_i,
-        event_number_i
-      };
+      slot_reg[wr_ptr] <= record_code;
     end
   end
 
@@ -163,11 +177,53 @@ module tk_evt_out #(
   assign load_word = !local_rst_i && sequence_legal && out_free && !abort_due && head_ready;
   assign load_crc = load_word && (word_index == `TK_MSG_W_CRC);
 
-  // Select the next word of the head message
+  // Select the next stored word of the head message and correct it
   wire [REC_W-1:0] head_record;
+  reg [CODE_W-1:0] head_code;
+  wire [DATA_W-1:0] head_data;
+  wire head_single;
+  wire head_double;
   reg [31:0] message_word;
 
   assign head_record = slot_reg[rd_ptr];
+
+  always @(*) begin
+    case (word_index)
+      `TK_MSG_W_EVENT: head_code = head_record[0*CODE_W+:CODE_W];
+      `TK_MSG_W_TIME_HI: head_code = head_record[1*CODE_W+:CODE_W];
+      `TK_MSG_W_TIME_LO: head_code = head_record[2*CODE_W+:CODE_W];
+      `TK_MSG_W_ENGINES: head_code = head_record[3*CODE_W+:CODE_W];
+      `TK_MSG_W_NEURAL: head_code = head_record[4*CODE_W+:CODE_W];
+      `TK_MSG_W_CONFIG: head_code = head_record[5*CODE_W+:CODE_W];
+      default: head_code = {CODE_W{1'b0}};
+    endcase
+  end
+
+  tk_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_dec (
+      .code_i      (head_code),
+      .data_o      (head_data),
+      .single_err_o(head_single),
+      .double_err_o(head_double)
+  );
+
+  // Remember an uncorrectable word of the message up to its CONFIG word. Triplicated, because
+  // an upset would flag a good message.
+  wire uncorr_seen;
+  wire uncorr_mismatch;
+  wire uncorr_flag = uncorr_seen || head_double;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_uncorr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (load_word),
+      .d_i       ((word_index != `TK_MSG_W_HEADER) && uncorr_flag),
+      .q_o       (uncorr_seen),
+      .mismatch_o(uncorr_mismatch)
+  );
 
   always @(*) begin
     case (word_index)
@@ -178,18 +234,13 @@ module tk_evt_out #(
         message_word[`TK_MSG_HDR_WORDS_LSB+:8] = `TK_MSG_WORDS;
         message_word[`TK_MSG_HDR_RETRY] = retry;
       end
-      `TK_MSG_W_EVENT: message_word = head_record[REC_EVENT+:`TK_CNT_W];
-      `TK_MSG_W_TIME_HI: message_word = {16'h0000, head_record[REC_TIME+32+:16]};
-      `TK_MSG_W_TIME_LO: message_word = head_record[REC_TIME+:32];
-      `TK_MSG_W_ENGINES:
-      message_word = {head_record[REC_PASSED+:HALF_W], head_record[REC_FIRED+:HALF_W]};
-      `TK_MSG_W_NEURAL:
-      message_word = {head_record[REC_SUMMARY+:`TK_SUM_W], head_record[REC_NEURAL+:HALF_W]};
-      `TK_MSG_W_CONFIG:
-      message_word = {
-        22'h00_0000, head_record[REC_MODE+:`TK_MODE_W], head_record[REC_LATENCY+:`TK_LAT_W]
-      };
-      default: message_word = 32'h0000_0000;
+      `TK_MSG_W_TIME_HI: message_word = {16'h0000, head_data[15:0]};
+      `TK_MSG_W_CONFIG: begin
+        message_word = 32'h0000_0000;
+        message_word[`TK_LAT_W+`TK_MODE_W-1:0] = head_data[`TK_LAT_W+`TK_MODE_W-1:0];
+        message_word[`TK_MSG_CFG_UNCORR] = uncorr_flag;
+      end
+      default: message_word = head_data;
     endcase
   end
 
@@ -316,6 +367,10 @@ module tk_evt_out #(
   assign m_axis_tdata  = out_data_reg;
   assign m_axis_tlast  = out_last;
 
-  assign tmr_mismatch_o = queue_mismatch | progress_mismatch | index_mismatch | beat_mismatch;
+  // Queue corrections are not counted
+  wire unused_single = head_single;
+
+  assign tmr_mismatch_o = queue_mismatch | progress_mismatch | index_mismatch | beat_mismatch |
+      uncorr_mismatch;
 
 endmodule

@@ -218,5 +218,6 @@
 #define TK_MSG_W_NEURAL 5
 #define TK_MSG_W_CONFIG 6
 #define TK_MSG_W_CRC 7
+#define TK_MSG_CFG_UNCORR 31
 
 #endif

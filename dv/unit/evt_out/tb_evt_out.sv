@@ -36,10 +36,7 @@ module tb_evt_out;
   wire [31:0] tdata;
   wire tlast;
   wire heartbeat;
-  // Corrected upsets are counted at the top level
-  /* verilator lint_off UNUSEDSIGNAL */
   wire tmr_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always #5 clk = ~clk;
 
@@ -100,6 +97,9 @@ module tb_evt_out;
   typedef bit [31:0] words_t[6];
   words_t expected[$];
 
+  // Word (1 to 6) of each queued message that holds a double-bit error, or 0
+  int damaged[$];
+
   // Receiver state
   bit [31:0] received[$];
   bit retry_expected = 1'b0;
@@ -139,6 +139,15 @@ module tb_evt_out;
   int stuck_recoveries = 0;
   int beat_check_from = 2;
 
+  // Upsets: words flipped since their slot was last written, and the flips made
+  bit dirty[4][6];
+  int upset_permille = 0;
+  int triplet_flips = 0;
+  int mismatch_cycles = 0;
+  int single_flips = 0;
+  int double_flips = 0;
+  int uncorr_messages = 0;
+
   function automatic void fail(input string msg);
     errors++;
     if (errors < 20) $display("[%0d] ERROR %s", cycle, msg);
@@ -174,10 +183,17 @@ module tb_evt_out;
     header = 32'hE510_0800 | (retry_expected ? 32'h2 : 32'h0);
     if (received[0] !== header) fail($sformatf("header %h, expected %h", received[0], header));
     for (int w = 1; w < 7; w++) begin
-      if (received[w] !== expected[0][w-1])
-        fail($sformatf(
-             "event %0d word %0d is %h, expected %h", messages, w, received[w], expected[0][w-1]));
+      bit [31:0] want;
+      bit [31:0] mask;
+      want = expected[0][w-1];
+      mask = 32'hFFFF_FFFF;
+      if (w == 6 && damaged[0] != 0) want[31] = 1'b1;
+      if (w == damaged[0]) mask = w == 6 ? 32'h8000_0000 : 32'h0000_0000;
+      if ((received[w] & mask) !== (want & mask))
+        fail($sformatf("event %0d word %0d is %h, expected %h (mask %h)", messages, w, received[w],
+                       want, mask));
     end
+    if (damaged[0] != 0) uncorr_messages++;
     received.pop_back();
     if (data !== crc32_words(received))
       fail($sformatf("CRC %h, expected %h", data, crc32_words(received)));
@@ -185,9 +201,76 @@ module tb_evt_out;
     retry_expected = 1'b0;
     received.delete();
     void'(expected.pop_front());
+    void'(damaged.pop_front());
     messages++;
     return 1'b1;
   endfunction
+
+  // Flip one bit of one copy of a triplet
+`define TB_FLIP(path, r) \
+    case ((r) % 3) \
+      0: path.copy0_reg = path.copy0_reg ^ (1 << (((r) / 3) % $bits(path.copy0_reg))); \
+      1: path.copy1_reg = path.copy1_reg ^ (1 << (((r) / 3) % $bits(path.copy1_reg))); \
+      default: path.copy2_reg = path.copy2_reg ^ (1 << (((r) / 3) % $bits(path.copy2_reg))); \
+    endcase
+
+  localparam CODE_W = 39;
+
+  // Flip bits of stored word w (1 to 6) of a slot
+  task automatic flip_word(int slot, int w, int b0, int b1);
+    logic [6*CODE_W-1:0] record;
+    record = dut.slot_reg[slot];
+    record[(w-1)*CODE_W+b0] = ~record[(w-1)*CODE_W+b0];
+    if (b1 >= 0) record[(w-1)*CODE_W+b1] = ~record[(w-1)*CODE_W+b1];
+    dut.slot_reg[slot] = record;
+    dirty[slot][w-1] = 1'b1;
+  endtask
+
+  // One upset: a triplet copy, one bit of a clean stored word, or two bits of a clean word of a
+  // queued message that is not being sent
+  task automatic upset();
+    int kind;
+    int unsigned r;
+    int slot;
+    int w;
+    int b0;
+    int b1;
+    kind = int'(below(10));
+    r = rnd();
+    if (kind < 5) begin
+      case (kind)
+        0: `TB_FLIP(dut.u_queue_ptrs, r)
+        1: `TB_FLIP(dut.u_progress, r)
+        2: `TB_FLIP(dut.u_sequencer, r)
+        3: `TB_FLIP(dut.u_beat, r)
+        default: `TB_FLIP(dut.u_uncorr, r)
+      endcase
+      triplet_flips++;
+      return;
+    end
+    slot = int'(below(4));
+    w = 1 + int'(below(6));
+    b0 = int'(below(CODE_W));
+    b1 = (b0 + 1 + int'(below(CODE_W - 1))) % CODE_W;
+    if (kind < 9) begin
+      if (!dirty[slot][w-1]) begin
+        flip_word(slot, w, b0, -1);
+        single_flips++;
+      end
+      return;
+    end
+    if (expected.size() >= 2) begin
+      int j;
+      j = 1 + int'(below(expected.size() - 1));
+      slot = (int'(dut.rd_ptr) + j) % 4;
+      if (damaged[j] == 0) begin
+        for (int k = 0; k < 6; k++) if (dirty[slot][k]) return;
+        flip_word(slot, w, b0, b1);
+        damaged[j] = w;
+        double_flips++;
+      end
+    end
+  endtask
 
   task automatic step();
     int n;
@@ -234,6 +317,8 @@ module tb_evt_out;
     if (local_rst) last_beat = n;
     if (lrst_left) lrst_left--;
 
+    if (upset_permille != 0 && chance(upset_permille)) upset();
+
     // Ready policy: random, with long stretches held low
     if (stall_left == 0 && chance(1))
       stall_left = chance(100) ? 3000 + below(3000) : 20 + below(200);
@@ -262,9 +347,15 @@ module tb_evt_out;
       w[4] = {summary, 16'(neural)};
       w[5] = {22'h0, mode, latency};
       expected.push_back(w);
+      damaged.push_back(0);
     end
 
     #1;
+
+    if (tmr_mismatch) mismatch_cycles++;
+    if (dut.enqueue) begin
+      for (int k = 0; k < 6; k++) dirty[dut.wr_ptr][k] = 1'b0;
+    end
 
     // Output stability until the handshake
     if (prev_valid && !tvalid) fail("TVALID fell before its handshake");
@@ -369,6 +460,8 @@ module tb_evt_out;
       end
     end
 
+    if (test_name == "evt_out_upset") upset_permille = 30;
+
     // Traffic with random ready, then stretches held low, then a burst that fills the queue
     ready_permille = 900;
     repeat (20000) step();
@@ -396,6 +489,16 @@ module tb_evt_out;
     if (max_occupancy != 4) fail("the queue never filled");
     if (max_beat_gap > 64) fail("heartbeat gap over 64 cycles");
     if (test_name == "evt_out_reset" && aborts < 5) fail("too few cut messages");
+    if (test_name == "evt_out_upset") begin
+      $display("[%0d] triplet flips %0d, mismatch cycles %0d, single flips %0d, double flips %0d, flagged messages %0d",
+               cycle, triplet_flips, mismatch_cycles, single_flips, double_flips, uncorr_messages);
+      if (mismatch_cycles != triplet_flips)
+        fail($sformatf("%0d mismatch cycles for %0d triplet flips", mismatch_cycles, triplet_flips));
+      if (single_flips < 100 || double_flips < 10 || uncorr_messages != double_flips)
+        fail("too few stored word upsets, or a double-bit error without its flag");
+    end else if (mismatch_cycles != 0) begin
+      fail($sformatf("%0d mismatch cycles without an upset", mismatch_cycles));
+    end
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
