@@ -598,11 +598,9 @@ flag included. The word's value in a flagged message is undefined, except that
 the fixed zero bits of TIME_HI and CONFIG stay zero. QUEUE_UNCORR raises no
 fault and changes no count.
 
-The queue pointers and occupancy, the flags of the output register, the word
-index and the QUEUE_UNCORR state of the message being sent are triplicated.
-The output data register and the running CRC are not protected, so an upset in
-one of them changes one word of one message, or its CRC word so that the
-receiver drops the message.
+The queue pointers and occupancy, the output register with its flags, the word
+index, the running CRC and the QUEUE_UNCORR state of the message being sent are
+triplicated, so a single upset in them changes no message.
 
 Configuration
 ~~~~~~~~~~~~~

@@ -144,9 +144,9 @@ module tk_evt_out #(
   wire in_progress;
   wire retry;
   wire [WORD_IDX_W-1:0] word_index;
-  reg [31:0] out_data_reg;
-  reg [31:0] crc_reg;
-  reg fold_pending_reg;
+  wire [31:0] out_data_reg;
+  wire [31:0] crc_reg;
+  wire fold_pending_reg;
   wire [31:0] crc_sent;
   wire progress_mismatch;
   wire index_mismatch;
@@ -258,14 +258,6 @@ module tk_evt_out #(
 
   assign crc_sent = fold_pending_reg ? crc_folded : crc_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fold_pending_reg <= 1'b0;
-    end else begin
-      fold_pending_reg <= load_word && !load_crc;
-    end
-  end
-
   // The pending fold arrives last, so it passes a single select into the
   // output register. The abort word is the raw CRC of the words sent, the
   // inverse of a check word.
@@ -273,20 +265,35 @@ module tk_evt_out #(
   wire load_header = load_word && (word_index == `TK_MSG_W_HEADER);
   wire [31:0] check_word = crc_sent ^ {32{!load_abort}};
 
-  // Restart the CRC at every header, check word and abort word
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_data_reg <= 32'h0000_0000;
-      crc_reg <= CRC_INIT;
-    end else begin
-      if (load_check) begin
-        out_data_reg <= check_word;
-      end else if (load_word) begin
-        out_data_reg <= message_word;
-      end
-      crc_reg <= (load_check || load_header) ? CRC_INIT : crc_sent;
-    end
-  end
+  // Triplicate the output word, because an upset would send a wrong word
+  wire data_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(32)
+  ) u_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (load_check || load_word),
+      .d_i       (load_check ? check_word : message_word),
+      .q_o       (out_data_reg),
+      .mismatch_o(data_mismatch)
+  );
+
+  // Triplicate the running CRC with its pending fold, because an upset would spoil the CRC word
+  // of one message. Restart it at every header, check word and abort word.
+  wire crc_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH      (33),
+      .RESET_VALUE({1'b0, CRC_INIT})
+  ) u_crc_run (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({load_word && !load_crc, (load_check || load_header) ? CRC_INIT : crc_sent}),
+      .q_o       ({fold_pending_reg, crc_reg}),
+      .mismatch_o(crc_mismatch)
+  );
 
   // Triplicate the output register flags and the progress
   reg out_valid_next;
@@ -371,6 +378,6 @@ module tk_evt_out #(
   wire unused_single = head_single;
 
   assign tmr_mismatch_o = queue_mismatch | progress_mismatch | index_mismatch | beat_mismatch |
-      uncorr_mismatch;
+      uncorr_mismatch | data_mismatch | crc_mismatch;
 
 endmodule

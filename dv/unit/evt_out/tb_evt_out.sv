@@ -235,14 +235,16 @@ module tb_evt_out;
     int w;
     int b0;
     int b1;
-    kind = int'(below(10));
+    kind = int'(below(12));
     r = rnd();
-    if (kind < 5) begin
+    if (kind < 7) begin
       case (kind)
         0: `TB_FLIP(dut.u_queue_ptrs, r)
         1: `TB_FLIP(dut.u_progress, r)
         2: `TB_FLIP(dut.u_sequencer, r)
         3: `TB_FLIP(dut.u_beat, r)
+        4: `TB_FLIP(dut.u_data, r)
+        5: `TB_FLIP(dut.u_crc_run, r)
         default: `TB_FLIP(dut.u_uncorr, r)
       endcase
       triplet_flips++;
@@ -252,7 +254,7 @@ module tb_evt_out;
     w = 1 + int'(below(6));
     b0 = int'(below(CODE_W));
     b1 = (b0 + 1 + int'(below(CODE_W - 1))) % CODE_W;
-    if (kind < 9) begin
+    if (kind < 11) begin
       if (!dirty[slot][w-1]) begin
         flip_word(slot, w, b0, -1);
         single_flips++;
