@@ -6,11 +6,11 @@ Control state, counters, the active configuration and the decision path are
 held in triplicated registers (``tk_tmr_reg``), whose copies are voted and
 refreshed every cycle, so a single upset is corrected at the next clock edge
 and counted in UPSET_COUNT of its unit group. Stored data (weights, the shadow
-set, the rate memory, the in-flight queue, the fault log and the mask log) is
-held in SEC-DED words, so a single upset is corrected when the word is read and
-counted where the specification says. The remaining flops are unprotected, and
-the table below lists them by group with the worst effect of one upset, found
-by reading the RTL.
+set, the rate memory, the in-flight queue, the fault log, the mask log and the
+message queue) is held in SEC-DED words, so a single upset is corrected when
+the word is read and counted where the specification says. The remaining flops
+are unprotected, and the table below lists them by group with the worst effect
+of one upset, found by reading the RTL.
 
 The release bar is that a single upset never hangs a port or the decision
 path, never leaves a wrong weight, configuration word, mask or log entry in
@@ -44,18 +44,15 @@ SPIKE          Edge detector, pending counts and spike vectors             The s
 SPIKE          Drop count adder pipeline                                   SPIKE_OVERFLOW off by the dropped hits of one cycle                            No
 L1, L2         Spike latches, gated weights, accumulators, membranes,      The spikes of the following ticks change without a flag                        No
                refractory counts, decoded rows, parameter copies
-L1, L2         Host read data and status (NN_RDATA, NN_WSTATUS)            The last weight read reads wrong until the next read                           No
 CFG            Shadow macro output register                                One bit of one read flipped and corrected, counted in CFG_ECC[15:0] or         Yes
                                                                            written back by the scrubber as for a stored upset
 CFG            Uncorrectable flag pair of the shadow read                  None, because the flag is raised only when both flops agree                    Yes
 CFG            Shadow read code and scrub write-back buffer                A word written back with one flipped bit, corrected at the next visit          Yes
 CFG            Running CRC of the sweep                                    One pass spoiled, which the two-pass rule absorbs                              Yes
-EVT_OUT        Message records of the queue                                One field of one message wrong, under a CRC-32 computed over the wrong word     No
-EVT_OUT        Output data register and CRC register                       One word of one message wrong, or its CRC word wrong so the receiver drops it   No
 COUNT          Step check registers of the time tag                        One missed COUNT beat                                                          Yes
 All            Heartbeat output registers                                  One extra or missing beat. It can time out only a unit whose WD_TIMEOUT is      Yes
                                                                            at most twice its beat interval (HEALTH at the lowest legal value, 64)
-All            Mismatch output registers                                   One UPSET_COUNT step too many or too few                                       No
+CFG, HEALTH    Mismatch output registers, and that of the fault manager    One UPSET_COUNT step too many or too few                                        No
 =============  ==========================================================  ==============================================================================  ====
 
 Each readout has a single two-flop synchronizer, and its upset acts on the
@@ -76,7 +73,9 @@ outside the bar. The specification gives the residual limit of each stored
 set: two upsets in one shadow word within one scrub sweep lead to a safe load,
 two in one weight row within one scrub period mark the row uncorrectable and
 raise WEIGHT_ECC, and two in one copy-pipeline triplet in one cycle can load a
-wrong active word that CFG_CRC, taken from the read-back, does not see.
+wrong active word that CFG_CRC, taken from the read-back, does not see. Two
+upsets in one queued message word send that word undefined, with QUEUE_UNCORR
+set in the message.
 
 How it is tested
 ----------------
