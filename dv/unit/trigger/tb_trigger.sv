@@ -261,6 +261,22 @@ module tb_trigger;
     end
   endtask
 
+  // Cycles of traffic and of drain, taken by the one step runner below. The runner
+  // holds the only copy of the cycle step, because Verilator expands a task at every
+  // call site and thirty copies of the step took the C++ compiler nine minutes.
+  int run_traffic = 0;
+  int run_drain = 0;
+  bit run_busy = 1'b0;
+
+  initial begin
+    forever begin
+      wait (run_busy);
+      repeat (run_traffic) step(1'b1);
+      repeat (run_drain) step(1'b0);
+      run_busy = 1'b0;
+    end
+  end
+
   // One phase of traffic, then a drain
   task automatic run_phase(input int latency, input int window, input int cycles,
                            input int permille, input bit storm_mode, input int deadtime,
@@ -289,8 +305,10 @@ module tb_trigger;
     $display("[%0d] phase L=%0d W=%0d storm=%0d deadtime=%0d", cycle, latency, window, storm_mode,
              deadtime);
     next_open = cycle + 4;
-    repeat (cycles) step(1'b1);
-    repeat (latency + 40) step(1'b0);
+    run_traffic = cycles;
+    run_drain = latency + 40;
+    run_busy = 1'b1;
+    wait (!run_busy);
   endtask
 
   // Advance one cycle: drive, check, update the model

@@ -14,15 +14,19 @@ TRIGGER_RTL_EXTRA ?=
 TRIGGER_FIFO_PATHS ?= +define+TB_FLIGHT_MEM=dut.u_flight.mem \
 	+define+TB_FLIGHT_RD_COPY=dut.u_flight.g_tmr.u_rd_ptr.copy0_reg \
 	+define+TB_FLIGHT_LEVEL_COPY=dut.u_flight.g_tmr.u_level.copy0_reg
+TRIGGER_SIM := $(BUILD)/trigger/tb/Vtb_trigger
 
-$(BUILD)/trigger/%/Vtb_trigger: $(TRIGGER_RTL) $(TRIGGER_TB) rtl/tk_defs.vh
+# One simulator for every test, which picks its sequence by plus-argument
+$(TRIGGER_SIM): $(TRIGGER_RTL) $(TRIGGER_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
-	@echo "Building $* in $(@D)"
+	@echo "Building the trigger testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl $(TRIGGER_RTL_EXTRA) $(TRIGGER_FIFO_PATHS) \
 		--top-module tb_trigger --Mdir $(@D) -o Vtb_trigger -j 2 -CFLAGS -O1 $(COV_VFLAGS) $(TRIGGER_RTL) $(TRIGGER_TB) > $(@D).build.log 2>&1 \
-		|| (mkdir -p $(@D); tail -n 30 $(@D).build.log; echo "FAIL $*: build"; exit 1)
+		|| (mkdir -p $(@D); tail -n 30 $(@D).build.log; echo "FAIL trigger: build"; exit 1)
 
-$(addprefix test-,$(TRIGGER_TESTS)): test-%: $(BUILD)/trigger/%/Vtb_trigger
-	$(BUILD)/trigger/$*/Vtb_trigger +test=$* +seed=1 $(call cov_file,$*)
+$(addprefix test-,$(TRIGGER_TESTS)): test-%: $(TRIGGER_SIM)
+	$(TRIGGER_SIM) +test=$* +seed=1 $(call cov_file,$*)
 
 .PHONY: $(addprefix test-,$(TRIGGER_TESTS))
+
+PREBUILD += $(TRIGGER_SIM)
