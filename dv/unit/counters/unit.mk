@@ -9,14 +9,19 @@ TESTS += $(COUNTERS_TESTS)
 COUNTERS_RTL := rtl/tk_counters.v rtl/tk_counters_count.v rtl/tk_timetag.v rtl/tk_tmr_reg.v rtl/tk_sync_2ff.v
 COUNTERS_TB := dv/unit/counters/tb_counters.sv dv/checkers/tk_counters_chk.sv
 
-$(BUILD)/counters/%/Vtb_counters: $(COUNTERS_RTL) $(COUNTERS_TB) rtl/tk_defs.vh
+COUNTERS_SIM := $(BUILD)/counters/tb/Vtb_counters
+
+# One simulator for every test, which picks its sequence by plus-argument
+$(COUNTERS_SIM): $(COUNTERS_RTL) $(COUNTERS_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
-	@echo "Building $* in $(@D)"
+	@echo "Building the counters testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_counters --Mdir $(@D) \
 		-o Vtb_counters -j 2 -CFLAGS -O1 $(COV_VFLAGS) $(COUNTERS_RTL) $(COUNTERS_TB) > $(@D).build.log 2>&1 \
-		|| (tail -n 30 $(@D).build.log; echo "FAIL $*: build"; exit 1)
+		|| (tail -n 30 $(@D).build.log; echo "FAIL counters: build"; exit 1)
 
-$(addprefix test-,$(COUNTERS_TESTS)): test-%: $(BUILD)/counters/%/Vtb_counters
-	$(BUILD)/counters/$*/Vtb_counters +test=$* +seed=3 $(call cov_file,$*)
+$(addprefix test-,$(COUNTERS_TESTS)): test-%: $(COUNTERS_SIM)
+	$(COUNTERS_SIM) +test=$* +seed=3 $(call cov_file,$*)
 
 .PHONY: $(addprefix test-,$(COUNTERS_TESTS))
+
+PREBUILD += $(COUNTERS_SIM)
