@@ -40,23 +40,37 @@ static unsigned draw(void) {
   return (unsigned)(upset_state >> 33);
 }
 
-/* Find a variable of this very scope. Some simulators resolve a name upwards
-   through the hierarchy, so a bound checker would find its parent's copies. */
-static vpiHandle child(const char *scope, const char *name) {
-  char path[NAME_LEN * 2];
-  vpiHandle handle;
-  const char *full;
+/* Variables of one scope that the upsets and the preload use */
+enum { VAR_COPY0 = 0, VAR_COPY1, VAR_COPY2, VAR_MEM, VAR_COUNT };
+static const char *const var_names[VAR_COUNT] = {"copy0_reg", "copy1_reg", "copy2_reg", "mem"};
 
-  snprintf(path, sizeof path, "%s.%s", scope, name);
-  handle = vpi_handle_by_name(path, NULL);
-  if (!handle) {
-    return NULL;
+/* Find the variables declared in this very scope. Walk its own items once,
+   because a lookup by full name searches from the top of the design in some
+   simulators and took minutes over the whole block in Icarus. */
+static void scope_vars(vpiHandle scope, vpiHandle found[VAR_COUNT]) {
+  static const PLI_INT32 relations[] = {vpiReg, vpiMemory, vpiRegArray};
+  size_t r;
+  int v;
+
+  for (v = 0; v < VAR_COUNT; v++) {
+    found[v] = NULL;
   }
-  full = vpi_get_str(vpiFullName, handle);
-  if (full && strcmp(full, path) != 0) {
-    return NULL;
+  for (r = 0; r < sizeof relations / sizeof relations[0]; r++) {
+    vpiHandle iter = vpi_iterate(relations[r], scope);
+    vpiHandle item;
+
+    if (!iter) {
+      continue;
+    }
+    while ((item = vpi_scan(iter)) != NULL) {
+      const char *name = vpi_get_str(vpiName, item);
+      for (v = 0; name && v < VAR_COUNT; v++) {
+        if (!found[v] && strcmp(name, var_names[v]) == 0) {
+          found[v] = item;
+        }
+      }
+    }
   }
-  return handle;
 }
 
 static int in_control_scope(const char *scope) {
@@ -69,19 +83,24 @@ static int in_control_scope(const char *scope) {
   return 0;
 }
 
-static void add_target(const char *scope, const char *definition, const char *parent) {
-  vpiHandle copy0 = child(scope, "copy0_reg");
+static void add_target(vpiHandle handle, const char *scope, const char *definition,
+                       const char *parent) {
+  vpiHandle vars[VAR_COUNT];
+  vpiHandle copy0;
   vpiHandle mem = NULL;
   int array = 0;
   struct target *t;
 
+  scope_vars(handle, vars);
+  copy0 = vars[VAR_COPY0];
+
   /* Only the SRAM macro models count as memories for the upset kinds. The
      flop arrays of the RAM and FIFO wrappers are reached by name patterns only. */
   if (!definition || strncmp(definition, "RM_IHPSG13_", 11) == 0) {
-    mem = child(scope, "mem");
+    mem = vars[VAR_MEM];
     array = mem && !definition && parent && strncmp(parent, "tk_", 3) == 0;
   } else if (strncmp(definition, "tk_", 3) == 0) {
-    mem = child(scope, "mem");
+    mem = vars[VAR_MEM];
     array = mem != NULL;
   }
 
@@ -96,8 +115,8 @@ static void add_target(const char *scope, const char *definition, const char *pa
   snprintf(t->name, NAME_LEN, "%s", scope);
   if (copy0) {
     t->copy[0] = copy0;
-    t->copy[1] = child(scope, "copy1_reg");
-    t->copy[2] = child(scope, "copy2_reg");
+    t->copy[1] = vars[VAR_COPY1];
+    t->copy[2] = vars[VAR_COPY2];
     if (!t->copy[1] || !t->copy[2]) {
       return;
     }
@@ -199,7 +218,7 @@ static void walk(vpiHandle scope, const char *parent) {
   if (seen_before(copy)) {
     return;
   }
-  add_target(copy, definition ? kind : NULL, parent);
+  add_target(scope, copy, definition ? kind : NULL, parent);
 
   /* Generate blocks pass on the definition of the module that holds them */
   if (!definition) {
