@@ -490,7 +490,9 @@ class Model:
         spike_tiles = []
         for t in range(C.N_TILES):
             d = cfg.tile_delay[t]
-            hd = merge([(n + d, n + d + 1) for n in self.tile_hits[t] if start <= n + d < stop])
+            # Drop hits that a delay line held at the flush before this epoch
+            first = start if start > 0 and d > 0 else 0
+            hd = merge([(n + d, n + d + 1) for n in self.tile_hits[t] if start <= n + d < stop and n >= first])
             spike_tiles.append(hd)
             tiles.append(clip(shift(stretch(hd, cfg.acd_stretch), 1), start, stop))
             ua = clip(shift(self.unavail[t], d), start, stop)
@@ -645,18 +647,21 @@ class Model:
             return bool(hold or not cfg.neural_run)
 
         self.held = held
-        rises = [[] for _ in range(C.N_SPK)]
+        levels = [[] for _ in range(C.N_SPK)]
         for start, stop, cfg, sig in self.epoch_signals:
             for t in range(C.N_TILES):
-                rises[t] += [a for a, _ in sig["spike_tiles"][t]]
+                levels[t] += sig["spike_tiles"][t]
             for tower in range(C.N_TOWERS):
                 for i in range(8):
-                    rises[C.N_TILES + 8 * tower + i] += [a for a, _ in sig["spike_layers"][tower][i]]
+                    levels[C.N_TILES + 8 * tower + i] += sig["spike_layers"][tower][i]
                 low, high = sig["spike_cal"][tower]
                 base = C.N_TILES + 8 * C.N_TOWERS + 2 * tower
-                rises[base] += [a for a, _ in low]
-                rises[base + 1] += [a for a, _ in high]
-        rises = [sorted(set(x)) for x in rises]
+                levels[base] += low
+                levels[base + 1] += high
+
+        # Take the edges of each input over all epochs. A level held through a flush
+        # with no delay is one hit, because the flush clears no encoder edge history.
+        rises = [[a for a, _ in merge(x)] for x in levels]
         flushes = [c.flush for c in self.commits]
         self.spikes, self.overflow_ticks, self.dropped = encode_spikes(
             rises, held, flushes, self.horizon, self.watchdog.spike_spans
