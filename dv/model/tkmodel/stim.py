@@ -6,6 +6,7 @@ from .links import LinkDriver
 from .neural import WeightMemory
 
 RESET_CYCLES = 8
+SWEEP = 256
 
 
 def roundup(value, step=256):
@@ -85,9 +86,24 @@ class Stim:
             if value != self.shadow.words[addr]:
                 self.wr(addr, value)
 
+    def setup_bound(self, commits=0):
+        """Latest cycle at which the setup accesses so far, and more commits, can end."""
+        return 1024 + 24 * self.accesses + 1536 * (self.setup_commits + commits + self.refused) + 48 * self.weight_rows
+
     def commit(self):
         if self.shadow.check() is not None:
             raise ValueError("shadow set would be refused at word %d" % self.shadow.check())
+
+        # The model ends rate windows at sweeps HM_WINDOW - 1, 2 HM_WINDOW - 1 and so on
+        # from reset. That holds only if a new HM_WINDOW is active before the sweep counter
+        # reaches the smaller of the two windows, so refuse a later setup commit.
+        old = self.active.view().hm_window
+        new = self.shadow.view().hm_window
+        if new != old and self.origin is None and self.setup_bound(1) >= (min(old, new) - 1) * SWEEP:
+            raise ValueError(
+                "setup commit of HM_WINDOW %d can end at cycle %d, after sweep %d; commit it before the weights"
+                % (new, self.setup_bound(1), min(old, new) - 1)
+            )
         self.setup.append("commit")
         self.active = self.shadow.copy()
         self.setup_commits += 1
@@ -117,8 +133,7 @@ class Stim:
 
     def begin(self, margin=0):
         """Close the setup phase and fix the origin cycle."""
-        estimate = 1024 + 24 * self.accesses + 1536 * (self.setup_commits + self.refused) + 48 * self.weight_rows
-        self.origin = roundup(estimate + margin)
+        self.origin = roundup(self.setup_bound() + margin)
         if self.setup_flush is None:
             self.setup_flush = self.origin - 256
         self.setup.append("origin %d" % self.origin)

@@ -113,6 +113,13 @@ def _start(stim, words=(), weights=True):
     """Weight set, configuration and commit; returns origin and generator."""
     fields = []
     if weights:
+        # Commit the words ahead of the weight rows, so that a new HM_WINDOW is active
+        # before the sweep counter reaches it
+        if words:
+            for addr, value in words:
+                stim.wr(addr, value)
+            stim.commit()
+            words = ()
         threshold = casekit.load_weight_set(stim)
         fields = casekit.core_thresholds(threshold)
     origin = casekit.setup(stim, words=words, fields=fields)
