@@ -29,6 +29,11 @@ SETTLE = 128
 MSG_SLOTS = 4
 MSG_HEADER = 0xE5 << 24 | 1 << 20 | 8 << 8
 
+# CONFIG bit 31 flags an uncorrectable queued word. The testbench cannot reach
+# the message queue, so every message the model writes has it clear.
+QUEUE_UNCORR_BIT = 31
+QUEUE_UNCORR_CLEAR = 0
+
 # Commit sequence steps in cycles
 HOST_CHECK = 453
 INHIBIT = 2
@@ -799,7 +804,7 @@ class Model:
                     tag & 0xFFFFFFFF,
                     event.fired | event.passed << 16,
                     event.neural | (event.summary & 0xFFFF) << 16,
-                    cfg.latency | cfg.mode << 8,
+                    cfg.latency | cfg.mode << 8 | QUEUE_UNCORR_CLEAR << QUEUE_UNCORR_BIT,
                 ]
                 words.append(crc32_words(words))
                 event.message = words
