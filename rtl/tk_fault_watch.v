@@ -73,8 +73,18 @@ module tk_fault_watch (
   wire [CNT_W-1:0] count = state_q[0+:CNT_W];
   wire [CNT_W-1:0] count_inc = plus_one(count);
 
-  // Time out a timeout of 0 or 1 at once, any other from the flag set a cycle earlier
-  wire timeout_small = cfg_timeout_i[CNT_W-1:1] == {(CNT_W - 1) {1'b0}};
+  // Time out a timeout of 0 or 1 at once, any other from the flag set a cycle earlier.
+  // The zero test is kept as a tree of nibbles, because synthesis otherwise chains it
+  // ahead of the reset counts of the fault manager.
+  (* keep *)
+  wire [3:0] timeout_high_zero;
+
+  assign timeout_high_zero[0] = cfg_timeout_i[3:1] == 3'd0;
+  assign timeout_high_zero[1] = cfg_timeout_i[7:4] == 4'd0;
+  assign timeout_high_zero[2] = cfg_timeout_i[11:8] == 4'd0;
+  assign timeout_high_zero[3] = cfg_timeout_i[CNT_W-1:12] == {(CNT_W - 12) {1'b0}};
+
+  wire timeout_small = &timeout_high_zero;
   wire timeout = (mode == ST_RUN) && !heartbeat_i && (expired || timeout_small);
 
   reg [1:0] mode_next;
