@@ -14,17 +14,22 @@ COINC_TB_INC := $(COINC_DIR)/tb_coinc_directed.svh $(COINC_DIR)/tb_coinc_random.
 	$(COINC_DIR)/tb_coinc_upset.svh
 COINC_SEED ?= 1
 
-# Build one simulator per test so that parallel runs never share a folder
-$(BUILD)/coinc/%/Vtb_coinc: $(COINC_RTL) $(COINC_CHK) $(COINC_TB) $(COINC_TB_INC)
-	@mkdir -p $(BUILD)/coinc/$*
+COINC_SIM := $(BUILD)/coinc/tb/Vtb_coinc
+
+# One simulator for every test, which picks its sequence by plus-argument
+$(COINC_SIM): $(COINC_RTL) $(COINC_CHK) $(COINC_TB) $(COINC_TB_INC)
+	@mkdir -p $(@D)
+	@echo "Building the coincidence testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -I$(COINC_DIR) \
-		--top-module tb_coinc --build-jobs 2 $(COV_VFLAGS) -Mdir $(BUILD)/coinc/$*/obj -o ../Vtb_coinc \
-		$(COINC_RTL) $(COINC_CHK) $(COINC_TB) > $(BUILD)/coinc/$*/build.log 2>&1 || \
-		(tail -n 20 $(BUILD)/coinc/$*/build.log; echo "FAIL $*: build failed"; exit 1)
+		--top-module tb_coinc --build-jobs 2 $(COV_VFLAGS) -Mdir $(@D)/obj -o ../Vtb_coinc \
+		$(COINC_RTL) $(COINC_CHK) $(COINC_TB) > $(@D)/build.log 2>&1 || \
+		(tail -n 20 $(@D)/build.log; echo "FAIL coinc: build failed"; exit 1)
+
+PREBUILD += $(COINC_SIM)
 
 # Run a test and judge it by its last line
 define coinc_run
-	@cd $(BUILD)/coinc/$(1) && ./Vtb_coinc +verilator+quiet +test=$(1) +seed=$(COINC_SEED) $(call cov_file,$(1)) > run.log 2>&1; status=$$?; \
+	@mkdir -p $(BUILD)/coinc/$(1) && cd $(BUILD)/coinc/$(1) && ../tb/Vtb_coinc +verilator+quiet +test=$(1) +seed=$(COINC_SEED) $(call cov_file,$(1)) > run.log 2>&1; status=$$?; \
 		grep -v '^- ' run.log; last=$$(grep -v '^- ' run.log | tail -n 1); \
 		if [ "$$last" = "PASS $(1)" ] && [ $$status -eq 0 ]; then exit 0; fi; \
 		case "$$last" in "FAIL $(1)"*) ;; *) echo "FAIL $(1): simulator ended without a verdict (exit $$status)";; esac; \
@@ -33,11 +38,11 @@ endef
 
 .PHONY: test-coinc_directed test-coinc_random test-coinc_upset
 
-test-coinc_directed: $(BUILD)/coinc/coinc_directed/Vtb_coinc
+test-coinc_directed: $(COINC_SIM)
 	$(call coinc_run,coinc_directed)
 
-test-coinc_random: $(BUILD)/coinc/coinc_random/Vtb_coinc
+test-coinc_random: $(COINC_SIM)
 	$(call coinc_run,coinc_random)
 
-test-coinc_upset: $(BUILD)/coinc/coinc_upset/Vtb_coinc
+test-coinc_upset: $(COINC_SIM)
 	$(call coinc_run,coinc_upset)
