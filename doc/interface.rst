@@ -427,12 +427,13 @@ memory write word and the pending write-back are held as SEC-DED words, so an
 upset in one of them is stored as a single-bit error of that row, which is
 corrected when the row is read, written back and counted as a correction. An
 upset in the register that takes a row from its memory is handled the same
-way. An upset in the read data or read status register of a host port changes
-that one read only. The spike inputs, pending counts and spike vectors, the
-accumulators, membranes and refractory counts, the decoded rows and the local
-copies of the neuron parameters are not protected, so an upset in one of them
-can change the spikes of the following ticks without a flag. An upset in the
-adder pipeline of the spike drops can change the drop count.
+way. The read data and read status registers of each host port are
+triplicated, so an upset in them changes no read. The spike inputs, pending
+counts and spike vectors, the accumulators, membranes and refractory counts,
+the decoded rows and the local copies of the neuron parameters are not
+protected, so an upset in one of them can change the spikes of the following
+ticks without a flag. An upset in the adder pipeline of the spike drops can
+change the drop count.
 
 Decision
 ~~~~~~~~
@@ -565,7 +566,7 @@ Word  Name      Content
 3     TIME_LO   Time tag [31:0]
 4     ENGINES   [15:0] fired engines, [31:16] passed engines
 5     NEURAL    [15:0] neural vector, [31:16] condition summary
-6     CONFIG    [7:0] latency L, [9:8] active mode, other bits zero
+6     CONFIG    [7:0] latency L, [9:8] active mode, [31] QUEUE_UNCORR, other bits zero
 7     CRC       CRC-32 of words 0 to 6
 ====  ========  ===============================================================
 
@@ -585,6 +586,21 @@ after its accept at cycle a, up to and including the cycle of its TLAST
 handshake. The queue has no free slot at cycle n when four are occupied.
 ``m_axis_tvalid`` never falls, and TDATA and TLAST never change, before the
 handshake.
+
+Words 1 to 6 of a queued message are stored as SEC-DED code words of 32 data
+bits each, and every word is decoded as it is loaded into the output register.
+A single-bit error is corrected, so the word is sent as accepted, and it is not
+counted. The stored word keeps its error until the slot takes a new message.
+A word that is uncorrectable when it is loaded is sent with the bits that the
+decoder returns, and QUEUE_UNCORR (CONFIG bit 31) is set in that message. A message
+resent with RETRY is decoded again. The CRC word covers the words as sent, the
+flag included. The word's value in a flagged message is undefined, except that
+the fixed zero bits of TIME_HI and CONFIG stay zero. QUEUE_UNCORR raises no
+fault and changes no count.
+
+The queue pointers and occupancy, the output register with its flags, the word
+index, the running CRC and the QUEUE_UNCORR state of the message being sent are
+triplicated, so a single upset in them changes no message.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -758,6 +774,17 @@ weight command in triplets. A single upset in them never starts a health or
 weight request, changes a held write, ends an access early, or holds PREADY
 beyond the bounds above.
 
+The read path is triplicated too: PRDATA is driven by the vote of three
+registers, and the last weight read (NN_RDATA_LO, NN_RDATA_HI, NN_WSTATUS), the
+decode of the captured address and the corrected flag of each shadow read are
+held in triplets. A single upset in them never returns a wrong read or steps
+CFG_ECC. The range check of a host commit holds its earlier words (TIME_NOMINAL,
+HM_HOT_ON, HM_DEAD_ON) and its per-word result in triplets, so a single upset
+during the check never refuses a commit whose words are in range and never
+passes a word that is out of range. The unit's own mismatch flag is a triplet
+as well, and a disagreement of its copies counts in UPSET_COUNT like that of
+any other triplet of the unit.
+
 Shadow scrubber
 ^^^^^^^^^^^^^^^
 
@@ -909,11 +936,13 @@ flags, the staged and active masks, the request and every stage of the visit
 pipeline are triplicated, and a single upset in them is corrected by the vote.
 Each readout has three words in the rate memory, each SEC-DED protected: the
 window count with its incomplete mark, the last count, and the high time. The
-code of each word also covers the readout's index, which is not stored, and the
-high-time word holds the parity of the sweep that wrote it. A visit corrects a
-single-bit error and writes the word back corrected. A word whose decoded index
-differs from the visited readout was written to the wrong address and counts
-as uncorrectable. A record whose sweep parity is not that of the previous sweep
+codes of the count and the last count also cover the readout's index, which
+they do not store. The high-time word stores the index and the parity of the
+sweep that wrote it under its own code. A visit corrects a single-bit error and
+writes the word back corrected. A word whose decoded index differs from the
+visited readout was written to the wrong address and counts as uncorrectable,
+and a high-time word that holds another readout's index makes all three words
+of the record uncorrectable. A record whose sweep parity is not that of the previous sweep
 was never rewritten, and all three of its words count as uncorrectable, except
 at the first visit after a local reset, where a visit lost in the reset leaves
 such a record. A visit that reads an uncorrectable word changes no flag through
