@@ -8,7 +8,7 @@ TRIGGER_TESTS := trigger_latency trigger_upset trigger_random trigger_flight_ecc
 TESTS += $(TRIGGER_TESTS)
 
 TRIGGER_RTL := rtl/tk_trigger.v rtl/tk_trigger_neural.v rtl/tk_trigger_deadtime.v rtl/tk_trigger_engines.v \
-	rtl/tk_fifo.v rtl/tk_tmr_reg.v rtl/tk_sync_2ff.v $(wildcard rtl/tk_sync_vote.v) rtl/tk_secded_enc.v rtl/tk_secded_dec.v
+	rtl/tk_fifo.v rtl/tk_tmr_reg.v rtl/tk_sync_2ff.v rtl/tk_sync_vote.v rtl/tk_secded_enc.v rtl/tk_secded_dec.v
 TRIGGER_TB := dv/unit/trigger/tb_trigger.sv dv/checkers/tk_trigger_chk.sv
 TRIGGER_RTL_EXTRA ?=
 TRIGGER_FIFO_PATHS ?= +define+TB_FLIGHT_MEM=dut.u_flight.mem \
