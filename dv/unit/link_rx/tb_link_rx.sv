@@ -33,31 +33,31 @@ module tb_link_rx;
   wire [CNT_W-1:0] seq_errors;
   wire [CNT_W-1:0] lock_losses;
   wire heartbeat;
-  // Corrected upsets are counted at the top level
-  /* verilator lint_off UNUSEDSIGNAL */
   wire tmr_mismatch;
+  // The peer's corrected upsets are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
   wire peer_tmr_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
   tk_link_rx dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .local_rst_i  (local_rst),
-      .settle_i     (settle),
-      .link_data_i  (link_data),
-      .frame_stb_o  (frame_stb),
-      .tower_known_o(tower_known),
-      .tkr_x_o      (tkr_x),
-      .tkr_y_o      (tkr_y),
-      .cal_lo_o     (cal_lo),
-      .cal_hi_o     (cal_hi),
-      .fe_flags_o   (fe_flags),
-      .locked_o     (locked),
-      .crc_errors_o (crc_errors),
-      .sync_errors_o(sync_errors),
-      .seq_errors_o (seq_errors),
-      .lock_losses_o(lock_losses),
-      .heartbeat_o  (heartbeat),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .local_rst_i   (local_rst),
+      .settle_i      (settle),
+      .link_data_i   (link_data),
+      .frame_stb_o   (frame_stb),
+      .tower_known_o (tower_known),
+      .tkr_x_o       (tkr_x),
+      .tkr_y_o       (tkr_y),
+      .cal_lo_o      (cal_lo),
+      .cal_hi_o      (cal_hi),
+      .fe_flags_o    (fe_flags),
+      .locked_o      (locked),
+      .crc_errors_o  (crc_errors),
+      .sync_errors_o (sync_errors),
+      .seq_errors_o  (seq_errors),
+      .lock_losses_o (lock_losses),
+      .heartbeat_o   (heartbeat),
       .tmr_mismatch_o(tmr_mismatch)
   );
 
@@ -69,24 +69,24 @@ module tb_link_rx;
 
   /* verilator lint_off PINCONNECTEMPTY */
   tk_link_rx peer (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .local_rst_i  (local_rst),
-      .settle_i     (settle),
-      .link_data_i  (link_data),
-      .frame_stb_o  (),
-      .tower_known_o(),
-      .tkr_x_o      (),
-      .tkr_y_o      (),
-      .cal_lo_o     (),
-      .cal_hi_o     (),
-      .fe_flags_o   (),
-      .locked_o     (),
-      .crc_errors_o (),
-      .sync_errors_o(),
-      .seq_errors_o (),
-      .lock_losses_o(),
-      .heartbeat_o  (peer_heartbeat),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .local_rst_i   (local_rst),
+      .settle_i      (settle),
+      .link_data_i   (link_data),
+      .frame_stb_o   (),
+      .tower_known_o (),
+      .tkr_x_o       (),
+      .tkr_y_o       (),
+      .cal_lo_o      (),
+      .cal_hi_o      (),
+      .fe_flags_o    (),
+      .locked_o      (),
+      .crc_errors_o  (),
+      .sync_errors_o (),
+      .seq_errors_o  (),
+      .lock_losses_o (),
+      .heartbeat_o   (peer_heartbeat),
       .tmr_mismatch_o(peer_tmr_mismatch)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -154,6 +154,61 @@ module tb_link_rx;
   bit compare_off = 1'b0;
   reg [2:0] stuck_slot;
   bit lr_seen_since_hb = 0;
+
+  // Upsets of one copy of a receiver triplet during random traffic, from a generator of their
+  // own so that the traffic is drawn as without them
+  localparam TRIPLETS = 4;
+  localparam SLOT_W = 3;
+  localparam LOCK_W = 10;
+  localparam EVAL_W = 42;
+  localparam STATE_W = 37;
+
+  string triplet_names[TRIPLETS] = '{"slot", "lock", "evaluated fields", "tower state"};
+  integer triplet_widths[TRIPLETS] = '{SLOT_W, LOCK_W, EVAL_W, STATE_W};
+
+  bit upset_on = 1'b0;
+  integer n_upsets = 0;
+  integer n_upsets_checked = 0;
+  integer n_upsets_locked[TRIPLETS] = '{0, 0, 0, 0};
+  reg [63:0] upset_rng = 64'h9E37_79B9_7F4A_7C15;
+
+  function automatic [31:0] upset_rnd(input integer bound);
+    upset_rng = upset_rng ^ (upset_rng << 13);
+    upset_rng = upset_rng ^ (upset_rng >> 7);
+    upset_rng = upset_rng ^ (upset_rng << 17);
+    upset_rnd = 32'(upset_rng[62:31] % 32'(bound));
+  endfunction
+
+  task automatic flip_copy(input integer triplet, input integer copy, input [5:0] bit_index);
+    reg [EVAL_W-1:0] mask;
+    mask = EVAL_W'(1) << bit_index;
+    case (triplet * 3 + copy)
+      0: dut.u_slot.copy0_reg = dut.u_slot.copy0_reg ^ mask[SLOT_W-1:0];
+      1: dut.u_slot.copy1_reg = dut.u_slot.copy1_reg ^ mask[SLOT_W-1:0];
+      2: dut.u_slot.copy2_reg = dut.u_slot.copy2_reg ^ mask[SLOT_W-1:0];
+      3: dut.u_lock.copy0_reg = dut.u_lock.copy0_reg ^ mask[LOCK_W-1:0];
+      4: dut.u_lock.copy1_reg = dut.u_lock.copy1_reg ^ mask[LOCK_W-1:0];
+      5: dut.u_lock.copy2_reg = dut.u_lock.copy2_reg ^ mask[LOCK_W-1:0];
+      6: dut.u_eval.copy0_reg = dut.u_eval.copy0_reg ^ mask;
+      7: dut.u_eval.copy1_reg = dut.u_eval.copy1_reg ^ mask;
+      8: dut.u_eval.copy2_reg = dut.u_eval.copy2_reg ^ mask;
+      9: dut.u_state.copy0_reg = dut.u_state.copy0_reg ^ mask[STATE_W-1:0];
+      10: dut.u_state.copy1_reg = dut.u_state.copy1_reg ^ mask[STATE_W-1:0];
+      default: dut.u_state.copy2_reg = dut.u_state.copy2_reg ^ mask[STATE_W-1:0];
+    endcase
+  endtask
+
+  // Flip in the middle of a cycle, so the copies disagree during that cycle only
+  always @(posedge clk) begin
+    if (upset_on && upset_rnd(24) == 0) begin
+      integer triplet;
+      #1;
+      triplet = integer'(upset_rnd(TRIPLETS));
+      flip_copy(triplet, integer'(upset_rnd(3)), 6'(upset_rnd(triplet_widths[triplet])));
+      n_upsets++;
+      if (locked) n_upsets_locked[triplet]++;
+    end
+  end
 
   task automatic model_clear();
     integer a;
@@ -312,6 +367,18 @@ module tb_link_rx;
             );
         end
       end
+      // Expect the mismatch output in the cycle of an upset only
+      if (!compare_off && tmr_mismatch !== (n_upsets != n_upsets_checked)) begin
+        errors++;
+        if (errors <= 10)
+          $display(
+              "[%0d] MISMATCH tmr_mismatch %b, expected %b",
+              cyc,
+              tmr_mismatch,
+              n_upsets != n_upsets_checked
+          );
+      end
+      n_upsets_checked = n_upsets;
       // Heartbeat every 8 cycles, in step after each reset
       if (compare_off) begin
         last_hb = cyc;
@@ -563,7 +630,8 @@ module tb_link_rx;
     expect_true(tower_known && locked, "known again after settle");
 
     // Seeded random traffic
-    $display("[%0d] random traffic", cyc);
+    $display("[%0d] random traffic with upsets of the receiver triplets", cyc);
+    upset_on = 1'b1;
     for (i = 0; i < 6000; i++) begin
       k = rnd(100);
       if (k < 55) send_good();
@@ -593,7 +661,15 @@ module tb_link_rx;
         send_byte(8'(rnd(256)));
       end else send_good();
     end
+    upset_on = 1'b0;
     silence(40);
+    $display("[%0d] %0d upsets", cyc, n_upsets);
+    for (i = 0; i < TRIPLETS; i++) begin
+      $display("[%0d] %0d upsets of the %0s while locked", cyc, n_upsets_locked[i],
+               triplet_names[i]);
+      expect_true(n_upsets_locked[i] >= 300, $sformatf("too few upsets of the %0s", triplet_names[i]
+                  ));
+    end
 
     // One receiver pushed out of step: it still beats, but the group never does until the
     // local reset of the group. The model is left behind from here on.
