@@ -135,6 +135,13 @@ module tk_cfg_scrub #(
   wire stale_now = stale_q | host_hit;
   wire [IW-1:0] index_next = (index_q == LAST_WORD) ? {IW{1'b0}} : index_q + 1'b1;
 
+  // Step the counts from the registers alone. The sums are kept because
+  // synthesis otherwise folds the late port grant into the carry chains.
+  (* keep *)
+  wire [CW-1:0] corrected_plus_one = corrected_q + 1'b1;
+  (* keep *)
+  wire [CW-1:0] uncorrectable_plus_one = uncorrectable_q + 1'b1;
+
   assign read_go = st_read & ~local_rst_i & ~init_busy_i & ~port_busy_i;
   wire write_go = st_write & ~local_rst_i & ~stale_now & ~port_busy_i;
   wire found_double = st_check & issued_q[2] & ~stale_now & rd_double_i;
@@ -168,7 +175,7 @@ module tk_cfg_scrub #(
           stale_d = 1'b0;
         end
         if (found_double) begin
-          uncorrectable_d = uncorrectable_q + 1'b1;
+          uncorrectable_d = uncorrectable_plus_one;
           if (!reported_q) begin
             reported_d = 1'b1;
             reported_index_d = index_q;
@@ -182,7 +189,7 @@ module tk_cfg_scrub #(
           index_d = index_next;
           stale_d = 1'b0;
         end
-        if (write_go) corrected_d = corrected_q + 1'b1;
+        if (write_go) corrected_d = corrected_plus_one;
       end
 
       // Hold an illegal state so that the heartbeat stops
