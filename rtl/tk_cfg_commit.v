@@ -186,8 +186,12 @@ module tk_cfg_commit #(
       .mismatch_o(unused_mismatch_status)
   );
 
-  // Extend the time base by counting its wraps
+  // Extend the time base by counting its wraps. The step is kept because
+  // synthesis otherwise feeds the wrap compare into the carry chain.
   wire timebase_wrap = (timebase_i == {TW{1'b1}});
+  (* keep *)
+  wire [TW-1:0] elapsed_high_plus_one;
+  assign elapsed_high_plus_one = elapsed_high_q + 1'b1;
 
   tk_tmr_reg #(
       .WIDTH(TW)
@@ -195,7 +199,7 @@ module tk_cfg_commit #(
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       (elapsed_high_q + {{(TW - 1) {1'b0}}, timebase_wrap}),
+      .d_i       (timebase_wrap ? elapsed_high_plus_one : elapsed_high_q),
       .q_o       (elapsed_high_q),
       .mismatch_o(unused_mismatch_elapsed_high)
   );
