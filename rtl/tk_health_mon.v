@@ -499,20 +499,30 @@ module tk_health_mon #(
   // A restart after a local reset or an uncorrectable count marks the window incomplete
   wire add_incomplete = add_cold ? 1'b0 : (count_restart || word_incomplete);
 
+  // Step the stored high time from the register alone. The step is kept because
+  // synthesis otherwise moves the restart select, which comes late from the
+  // fresh flag, ahead of the carry chain.
+  (* keep *)
+  wire [HIGH_W-1:0] word_high_inc;
+  assign word_high_inc = (word_high == HIGH_MAX) ? HIGH_MAX : word_high + 1'b1;
+
   // An uncorrectable high time restarts from the stuck flag, so it changes no flag
   reg [HIGH_W-1:0] add_high_old;
+  reg [HIGH_W-1:0] add_high_inc;
 
   always @* begin
     if (add_cold) begin
       add_high_old = {HIGH_W{1'b0}};
+      add_high_inc = {{(HIGH_W - 1) {1'b0}}, 1'b1};
     end else if (high_bad) begin
       add_high_old = add_stuck_reg ? HIGH_MAX : {HIGH_W{1'b0}};
+      add_high_inc = add_stuck_reg ? HIGH_MAX : {{(HIGH_W - 1) {1'b0}}, 1'b1};
     end else begin
       add_high_old = word_high;
+      add_high_inc = word_high_inc;
     end
   end
 
-  wire [HIGH_W-1:0] add_high_inc = (add_high_old == HIGH_MAX) ? HIGH_MAX : add_high_old + 16'd1;
   wire [HIGH_W-1:0] add_high_step = add_fresh_reg ? add_high_old : add_high_inc;
   wire [HIGH_W-1:0] add_high = (add_all_high_reg && !add_cold) ? add_high_step : {HIGH_W{1'b0}};
   wire [RATE_W-1:0] add_last = (add_cold || last_bad) ? {RATE_W{1'b0}} : word_last;
