@@ -53,7 +53,6 @@ module tk_health_log #(
   wire log_uncorr;
   wire fifo_mismatch;
   wire log_pop = pop_i && !log_empty;
-  wire log_push = log_push_reg && (!log_full || log_pop);
   wire log_drop = log_push_reg && log_full && !log_pop;
 
   tk_log_fifo #(
@@ -62,7 +61,7 @@ module tk_health_log #(
   ) u_log (
       .clk            (clk),
       .rst_n          (rst_n),
-      .push_i         (log_push),
+      .push_i         (log_push_reg),
       .push_data_i    (log_entry_reg),
       .full_o         (log_full),
       .pop_i          (log_pop),
