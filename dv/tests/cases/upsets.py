@@ -8,7 +8,13 @@ from tkmodel import watchdog as W
 # registers that the hardening names, and every glob must match at least one
 # triplet or memory array.
 GROUPS = {
-    "apb": ["*.u_cfg.u_apb.*", "*.u_cfg.u_apb.u_control", "*.u_cfg.u_apb.u_request", "*.u_cfg.u_shadow.u_read_valid"],
+    "apb": [
+        "*.u_cfg.u_apb.*",
+        "*.u_cfg.u_apb.u_control",
+        "*.u_cfg.u_apb.u_request",
+        "*.u_cfg.u_apb.u_prdata",
+        "*.u_cfg.u_shadow.u_read_valid",
+    ],
     "weight_port": [
         "*.u_neuron_l1.u_port.*",
         "*.u_neuron_l2.u_port.*",
@@ -16,6 +22,10 @@ GROUPS = {
         "*.u_neuron_l1.*.u_bank.u_scrub",
         "*.u_neuron_l2.*.u_bank.u_port",
         "*.u_neuron_l2.*.u_bank.u_scrub",
+        "*.u_neuron_l1.u_rdata",
+        "*.u_neuron_l1.u_wstatus",
+        "*.u_neuron_l2.u_rdata",
+        "*.u_neuron_l2.u_wstatus",
     ],
     "cfg_copy": [
         "*.u_cfg.u_commit.*",
@@ -45,37 +55,38 @@ GROUPS = {
     "tower_delay": ["*.u_coinc.*", "*.u_coinc.u_age"],
     "logs": ["*.u_fault_mgr.u_log.*", "*.u_health_mon.u_masklog.*"],
     "health": ["*.u_health_mon.*", "*.u_health_mon.u_rate.*", "*.u_health_mon.g_ro*", "*.u_health_mon.u_class"],
+    "cfg_check": ["*.u_cfg.u_commit.u_check*", "*.u_cfg.u_commit.u_check.*"],
+    "window": ["*.u_coinc.u_window.*", "*.u_coinc.u_window.u_t0", "*.u_coinc.u_window.u_summary"],
+    "link_lock": ["*.u_link_rx.*", "*.u_link_rx*.u_lock"],
 }
 
 # Entry arrays of the two logs, for single upsets word by word
 FAULT_LOG = "*.u_fault_mgr.u_log"
 MASK_LOG = "*.u_health_mon.u_masklog.u_log"
 
-# Unit scopes of every group, for the long upset runs
+# Unit scopes of every hardened group, for the long upset runs
 SCOPES = [
-    "*.u_cfg.u_apb.*",
-    "*.u_cfg.u_commit.*",
-    "*.u_cfg.u_shadow.u_read_*",
-    "*.u_neuron_l1.u_port.*",
-    "*.u_neuron_l2.u_port.*",
-    "*.u_bank.u_port",
-    "*.u_bank.u_scrub",
-    "*.u_spike_enc.*",
-    "*.u_neuron_l1.u_phase",
-    "*.u_neuron_l1.u_schedule",
-    "*.u_neuron_l1.*flags",
-    "*.u_neuron_l2.u_phase",
-    "*.u_neuron_l2.u_schedule",
-    "*.u_neuron_l2.*flags",
-    "*.u_trigger.*",
-    "*.u_coinc.*",
-    "*.u_fault_mgr.u_log*",
+    "*.u_input_cond.*",
+    "*.u_link_rx.*",
     "*.u_health_mon.*",
+    "*.u_coinc.*",
+    "*.u_spike_enc.*",
+    "*.u_neuron_l1.*",
+    "*.u_neuron_l2.*",
+    "*.u_trigger.*",
+    "*.u_cfg.*",
+    "*.u_evt_out.*",
+    "*.u_counters.*",
+    "*.u_fault_mgr.*",
 ]
 
-# UPSET_COUNT group of each unit scope, by the unit IDs of the watchdog
+# UPSET_COUNT group of each unit scope, by the unit IDs of the watchdog. The
+# counts themselves are in group 11 as well, so a case never flips them together
+# with the fault manager.
 UPSET_COUNT = 0x0540
 UNIT_GROUPS = {
+    "*.u_input_cond.*": W.COND,
+    "*.u_link_rx.*": W.LINK,
     "*.u_health_mon.*": W.HEALTH,
     "*.u_coinc.*": W.COINC,
     "*.u_spike_enc.*": W.SPIKE,
@@ -83,7 +94,10 @@ UNIT_GROUPS = {
     "*.u_neuron_l2.*": W.L2,
     "*.u_trigger.*": W.TRIGGER,
     "*.u_cfg.*": W.CFG,
+    "*.u_evt_out.*": W.EVT_OUT,
+    "*.u_counters.*": W.COUNT,
     "*.u_fault_mgr.*": 11,
+    "*.u_upset_count.*": 11,
 }
 
 # Units whose upset counts each case checks
@@ -96,6 +110,9 @@ MISMATCH_COUNTS = {
     "tower_delay": ["*.u_coinc.*"],
     "logs": ["*.u_fault_mgr.*", "*.u_health_mon.*"],
     "health": ["*.u_health_mon.*"],
+    "cfg_check": ["*.u_cfg.*"],
+    "window": ["*.u_coinc.*"],
+    "link_lock": ["*.u_link_rx.*"],
 }
 
 FAULT_HEAD = C.FAULT_STATUS + 4
@@ -132,8 +149,9 @@ def _stream(stim, group, start, stop, every, seed, single=False):
     Single upsets place one command in each cycle, each with its own seed."""
     units = MISMATCH_COUNTS.get(group, [])
     pattern = ",".join(GROUPS[group])
+    lead = max(64, 8 * len(units) + 16)
     for k, glob in enumerate(units):
-        stim.mismatch_mark(start - 64 + 8 * k, UPSET_COUNT + 4 * UNIT_GROUPS[glob], 0, 16, glob)
+        stim.mismatch_mark(start - lead + 8 * k, UPSET_COUNT + 4 * UNIT_GROUPS[glob], 0, 16, glob)
     if single:
         for k, cycle in enumerate(range(start, stop, every)):
             stim.upset_at(cycle, pattern, seed + k)
@@ -342,6 +360,11 @@ def upset_logs(stim):
     _stream(stim, "logs", low_at, low_at + 20000, 7, 1707)
     model = casekit.predict(stim)
     cycle = low_at + 20100
+
+    # A corrected or uncorrectable entry at the head changes no upset count
+    counts = [("*.u_fault_mgr.*", 11), ("*.u_health_mon.*", W.HEALTH)]
+    for k, (glob, group) in enumerate(counts):
+        stim.mismatch_mark(cycle - 20 + 8 * k, UPSET_COUNT + 4 * group, 0, 16, glob)
     for word in range(3):
         stim.upset_at(cycle, "%s@%d" % (FAULT_LOG, word), 1800 + word)
         cycle += 5
@@ -350,6 +373,9 @@ def upset_logs(stim):
         stim.upset_at(cycle, "%s@%d" % (MASK_LOG, word), 1900 + word)
         cycle += 5
     cycle = casekit.read_mask_log(stim, model, cycle + 100)
+    for k, (glob, group) in enumerate(counts):
+        stim.mismatch_check(cycle + 8 * k, UPSET_COUNT + 4 * group, 0, 16, glob)
+    cycle += 8 * len(counts)
 
     def post(model):
         stim.extra_exp += model.watchdog.lines(model)
@@ -383,6 +409,92 @@ def upset_health(stim):
 upset_health.seed = 178
 
 
+def upset_cfg_check(stim):
+    """Check pipeline upsets during a good, a refused and a repaired host commit."""
+    origin, gen = _start(stim, weights=False)
+    last = _physics(gen, origin + 200, origin + 3000)
+
+    # A good commit, which must pass and load the new latency and prescale
+    write = last + 200
+    stim.timed_wr(write - 8, C.LATENCY, 160)
+    stim.timed_wr(write - 4, C.PRESCALE, 2)
+    commit = _checked_commit(stim, write, 1709)
+    stim.timed_rd(commit.settle_end + 16, C.CFG_CRC, stim.shadow.crc())
+    stim.timed_rd(commit.settle_end + 24, C.STATUS, 0, 0x2)
+    last = _physics(gen, commit.settle_end + 300, commit.settle_end + 4000)
+
+    # An out-of-range latency, which must be refused at its word
+    write = last + 200
+    stim.timed_wr(write - 4, C.LATENCY, 50)
+    index = stim.shadow.check()
+    refused = _checked_commit(stim, write, 1710)
+    stim.timed_rd(refused.check_end + 20, C.STATUS, 0x2 | index << 16, 0x01FF0002)
+    last = _physics(gen, refused.check_end + 300, refused.check_end + 3000)
+
+    # The latency repaired, and a commit that passes and clears COMMIT_REFUSED
+    write = last + 200
+    stim.timed_wr(write - 4, C.LATENCY, 170)
+    commit = _checked_commit(stim, write, 1711)
+    stim.timed_rd(commit.settle_end + 16, C.CFG_CRC, stim.shadow.crc())
+    stim.timed_rd(commit.settle_end + 24, C.STATUS, 0, 0x2)
+    last = _physics(gen, commit.settle_end + 300, commit.settle_end + 4000)
+    _no_fault(stim)
+    casekit.finish(stim, last)
+
+
+def _checked_commit(stim, write, seed):
+    """Host commit requested by a write, with upsets every third cycle of its check; returns its sequence."""
+    stim.timed_wr(write, C.CTRL, 1)
+    model = casekit.predict(stim)
+    sequence = max(model.commits + model.refusals, key=lambda c: c.request)
+    if sequence.request != write + 1:
+        raise SystemExit("upset_cfg_check: the commit written at %d is not served from its request" % write)
+    stim.note("commit: request %d, check %d to %d, refused %d" % (sequence.request, sequence.start + 1, sequence.start + HOST_CHECK, sequence.refused))
+    _stream(stim, "cfg_check", sequence.start + 1, sequence.start + HOST_CHECK + 1, 3, seed)
+    return sequence
+
+
+upset_cfg_check.seed = 179
+
+# The check of a host sequence taken at s runs from s + 1 to s + 453
+HOST_CHECK = 453
+
+
+def upset_window(stim):
+    """Window control, t0 and summary upsets with windows of 24 cycles opening back to back."""
+    origin, gen = _start(stim, words=[casekit.windows(window=24)], weights=False)
+    _stream(stim, "window", origin + 100, origin + 24000, 3, 1712)
+    last = _physics(gen, origin + 200, origin + 24000, spacing=70)
+    _no_fault(stim)
+    casekit.finish(stim, last)
+
+
+upset_window.seed = 180
+
+
+def upset_link_lock(stim):
+    """Receiver lock state upsets during link traffic with frame errors, lock losses and relocks."""
+    origin, gen = _start(stim, weights=False)
+    stop = origin + 30000
+    _stream(stim, "link_lock", origin + 100, stop, 5, 1713)
+    last = _physics(gen, origin + 200, stop, spacing=250)
+
+    # Bad frames on every link in turn, and two outages that drop lock
+    errors = ("crc_err", "seq_err", "sync_err")
+    cycle = origin + 400
+    for k in range(48):
+        link = k % C.N_TOWERS
+        gen.track_frame(link, cycle, 0, 0, 0, 0, error=errors[k % 3])
+        cycle += 450
+    for link, start in ((5, origin + 9000), (12, origin + 21000)):
+        stim.link_off(start, link, start + 200)
+    _no_fault(stim)
+    casekit.finish(stim, last)
+
+
+upset_link_lock.seed = 181
+
+
 CASES = {
     "upset_apb": upset_apb,
     "upset_weight_port": upset_weight_port,
@@ -392,4 +504,7 @@ CASES = {
     "upset_tower_delay": upset_tower_delay,
     "upset_logs": upset_logs,
     "upset_health": upset_health,
+    "upset_cfg_check": upset_cfg_check,
+    "upset_window": upset_window,
+    "upset_link_lock": upset_link_lock,
 }
