@@ -9,26 +9,58 @@ from tkmodel.stim import Stim
 from tkmodel.model import Model
 
 
-def _hardened_groups():
-    """The unit scopes of the upset groups in upsets.py, as one pattern."""
+def _upset_module():
+    """The upset groups and helpers of upsets.py."""
     path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "upsets.py")
     spec = importlib.util.spec_from_file_location("tkcase_upset_groups", path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
-    return ",".join(module.SCOPES)
+    return module
+
+
+# Cycles that the pattern stream spends on one hardened group before the next
+SEGMENT = 5000
 
 
 def upset_run(cycles):
     def build(stim):
         """An upset every 1000 cycles into triplets and weight words, and one every 1000 cycles
-        into the hardened groups half way between, with exact decisions."""
+        half way between into the hardened groups in turn, with exact decisions."""
+        upsets = _upset_module()
         threshold = casekit.load_weight_set(stim)
         origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold))
+        stim.apb_bound(origin, upsets.ACCESS_BOUND)
         gen = casekit.generator(stim)
-        stim.upset(origin + 1000, "all", 1000, 4242)
-        stim.upset_named(origin + 1500, _hardened_groups(), 1000, 4343)
         stop = origin + cycles
+        stim.upset(origin + 1000, "all", 1000, 4242)
         last = casekit.mix(gen, origin + 500, cycles * 39 // 100000, 2500, charged_every=3, jitter=200)
+
+        # Take the groups in turn, each with the traffic that its registers serve
+        names = ["scopes"] + list(upsets.GROUPS)
+        words = sorted(stim.shadow.words.items())
+        rows = upsets._weight_rows()
+        cycle = origin + 1500
+        k = 0
+        while cycle + SEGMENT <= min(last, stop):
+            name = names[k % len(names)]
+            pattern = upsets.SCOPES if name == "scopes" else upsets.GROUPS[name]
+            stim.upset_named(cycle, ",".join(pattern), 1000, 4343 + k)
+            if name == "apb":
+                for j in range(24):
+                    addr, value = words[(24 * k + j) % len(words)]
+                    stim.timed_rd(cycle + 100 + 40 * j, addr, value)
+            elif name in ("weight_port", "sequencers"):
+                for j in range(20):
+                    layer, index, row = rows[(20 * k + j) % len(rows)]
+                    upsets._read_row(stim, cycle + 100 + 40 * j, layer, index, row)
+            elif name in ("cfg_copy", "cfg_check") and k < 2 * len(names):
+                # Place the second flip of the segment in the copy or in the check
+                stim.timed_wr(cycle + (100 if name == "cfg_copy" else 700), C.CTRL, 1)
+            elif name == "link_lock":
+                link = k % C.N_TOWERS
+                gen.track_frame(link, cycle + 100, 0, 0, 0, 0, error=("crc_err", "seq_err", "sync_err")[k % 3])
+            cycle += SEGMENT
+            k += 1
         stim.upset_off(min(last, stop))
         stim.upset_named_off(min(last, stop))
         casekit.finish(stim, max(last, stop - 1000))
