@@ -165,7 +165,8 @@ test-tb_acceptance_1k: $(BUILD)/model/acceptance_1k.stim
 
 # Single upsets into the hardened groups by name pattern, and the short form of upset_2M
 TB_UPSET_CASES := upset_apb upset_weight_port upset_cfg_copy upset_sequencers upset_flags \
-	upset_tower_delay upset_logs upset_health upset_100k upset_cfg_check upset_window upset_link_lock
+	upset_tower_delay upset_logs upset_health upset_100k upset_cfg_check upset_window upset_link_lock \
+	upset_mismatch
 
 TESTS += $(addprefix tb_,$(TB_UPSET_CASES))
 PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_UPSET_CASES)))

@@ -22,10 +22,10 @@ GROUPS = {
         "*.u_neuron_l1.*.u_bank.u_scrub",
         "*.u_neuron_l2.*.u_bank.u_port",
         "*.u_neuron_l2.*.u_bank.u_scrub",
-        "*.u_neuron_l1.u_rdata",
-        "*.u_neuron_l1.u_wstatus",
-        "*.u_neuron_l2.u_rdata",
-        "*.u_neuron_l2.u_wstatus",
+        "*.u_neuron_l1.u_port.u_rdata",
+        "*.u_neuron_l1.u_port.u_wstatus",
+        "*.u_neuron_l2.u_port.u_rdata",
+        "*.u_neuron_l2.u_port.u_wstatus",
     ],
     "cfg_copy": [
         "*.u_cfg.u_commit.*",
@@ -58,6 +58,19 @@ GROUPS = {
     "cfg_check": ["*.u_cfg.u_commit.u_check*", "*.u_cfg.u_commit.u_check.*"],
     "window": ["*.u_coinc.u_window.*", "*.u_coinc.u_window.u_t0", "*.u_coinc.u_window.u_summary"],
     "link_lock": ["*.u_link_rx.*", "*.u_link_rx*.u_lock"],
+    "mismatch": [
+        "*.u_mismatch",
+        "*.u_cfg.u_mismatch",
+        "*.u_health_mon.u_mismatch",
+        "*.u_spike_enc.u_mismatch",
+        "*.u_neuron_l1.u_mismatch",
+        "*.u_neuron_l1.u_port.u_mismatch",
+        "*.u_neuron_l1.*.u_bank.u_mismatch",
+        "*.u_neuron_l2.u_mismatch",
+        "*.u_neuron_l2.u_port.u_mismatch",
+        "*.u_neuron_l2.*.u_bank.u_mismatch",
+        "*.u_fault_mgr.u_flag",
+    ],
 }
 
 # Entry arrays of the two logs, for single upsets word by word
@@ -113,6 +126,7 @@ MISMATCH_COUNTS = {
     "cfg_check": ["*.u_cfg.*"],
     "window": ["*.u_coinc.*"],
     "link_lock": ["*.u_link_rx.*"],
+    "mismatch": ["*.u_cfg.*", "*.u_health_mon.*", "*.u_spike_enc.*", "*.u_neuron_l1.*", "*.u_neuron_l2.*", "*.u_fault_mgr.*"],
 }
 
 FAULT_HEAD = C.FAULT_STATUS + 4
@@ -495,6 +509,18 @@ def upset_link_lock(stim):
 upset_link_lock.seed = 181
 
 
+def upset_mismatch(stim):
+    """Mismatch flag upsets of every unit that has them, with each unit's upset count checked."""
+    origin, gen = _start(stim, weights=False)
+    _stream(stim, "mismatch", origin + 200, origin + 16000, 7, 1714)
+    last = _physics(gen, origin + 200, origin + 16000)
+    _no_fault(stim)
+    casekit.finish(stim, last)
+
+
+upset_mismatch.seed = 182
+
+
 CASES = {
     "upset_apb": upset_apb,
     "upset_weight_port": upset_weight_port,
@@ -507,4 +533,5 @@ CASES = {
     "upset_cfg_check": upset_cfg_check,
     "upset_window": upset_window,
     "upset_link_lock": upset_link_lock,
+    "upset_mismatch": upset_mismatch,
 }
