@@ -53,7 +53,13 @@ GROUPS = {
         "*.u_neuron_l2.u_uncorr",
     ],
     "tower_delay": ["*.u_coinc.*", "*.u_coinc.u_age"],
-    "logs": ["*.u_fault_mgr.u_log.*", "*.u_health_mon.u_masklog.*"],
+    # Triplets only, so that no stored entry takes a flip before its own single one
+    "logs": [
+        "*.u_fault_mgr.u_log.*",
+        "*.u_health_mon.u_masklog.u_log.*",
+        "*.u_health_mon.u_masklog.u_entry",
+        "*.u_health_mon.u_masklog.u_overflow*",
+    ],
     "health": ["*.u_health_mon.*", "*.u_health_mon.u_rate.*", "*.u_health_mon.g_ro*", "*.u_health_mon.u_class"],
     "cfg_check": ["*.u_cfg.u_commit.u_check*", "*.u_cfg.u_commit.u_check.*"],
     "window": ["*.u_coinc.u_window.*", "*.u_coinc.u_window.u_t0", "*.u_coinc.u_window.u_summary"],
@@ -390,6 +396,9 @@ def upset_logs(stim):
     for k, (glob, group) in enumerate(counts):
         stim.mismatch_check(cycle + 8 * k, UPSET_COUNT + 4 * group, 0, 16, glob)
     cycle += 8 * len(counts)
+
+    # The testbench reads HM_STATUS of the masked readouts at the end, which waits for the monitor's memory
+    stim.apb_bound(cycle, 1024)
 
     def post(model):
         stim.extra_exp += model.watchdog.lines(model)
