@@ -52,7 +52,8 @@ def upset_run(cycles):
             elif name in ("weight_port", "sequencers"):
                 for j in range(20):
                     layer, index, row = rows[(20 * k + j) % len(rows)]
-                    upsets._read_row(stim, cycle + 100 + 40 * j, layer, index, row)
+                    # The weight words take upsets of their own, so a read can be a corrected one
+                    upsets._read_row(stim, cycle + 100 + 40 * j, layer, index, row, status=False)
             elif name in ("cfg_copy", "cfg_check") and k < 2 * len(names):
                 # Place the second flip of the segment in the copy or in the check
                 stim.timed_wr(cycle + (100 if name == "cfg_copy" else 700), C.CTRL, 1)
