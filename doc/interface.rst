@@ -493,10 +493,9 @@ corrected as the entry is read. The queue pointers and level, the copies of
 the time base and of the head t0, every decision stage with its uncorrectable
 flag, the record of tick outputs, the deadtime control, and the decision,
 engine and accepted-event outputs are triplicated. A single upset in any of
-them changes no decision, flag, count or message. The two flops of the busy
-synchronizer are not protected. An upset in either one changes busy for one
-cycle, so it can make one cycle dead or live and change the decision of the
-event due in that cycle to or from DEAD, with no flag.
+them changes no decision, flag, count or message. ``busy_i`` passes three
+two-flop synchronizers behind a bitwise vote, so an upset in one of their flops
+changes no busy cycle.
 
 Deadtime
 ~~~~~~~~

@@ -9,31 +9,30 @@ reports them apart. The entries marked *blocking* keep the block from release.
 Design
 ------
 
-- *Blocking.* Single upsets in the unprotected data pipelines can change a decision, a message or a count without a flag: the readout synchronizers and filters, the evaluated link fields, the tile and tower delay lines, the stretchers and condition stage, the window's t0 and summary registers, the spike encoder and neuron datapaths, the message records and output registers, and the ``busy_i`` and ``pps_i`` synchronizers. ``doc/upsets.rst`` lists each group with its effect, because triplicating the datapaths was not part of this design.
-- *Blocking.* The check pipeline of the configuration unit (``tk_cfg_check``) is held in single flops, so one upset can refuse a good host commit or let an out-of-range word that the host wrote pass into the active set.
-- *Blocking.* An upset in ``s_apb_prdata``, NN_RDATA or NN_WSTATUS returns one wrong APB read, and one in the shadow's ``rd_single_o`` or a unit's mismatch register makes CFG_ECC or UPSET_COUNT off by one, because these output registers are single flops.
-- An upset in ``bypass_reg`` of the rate memory wrapper at the first visit of a readout after a health monitor reset, when the sweep parity check is off, can feed a record of another readout whose index differs in three or more bits past the code. Every other case is caught by the index and parity checks.
+- *Blocking.* Single upsets in the unprotected data pipelines can change a decision, a spike or a count without a flag: the readout synchronizers and filters, the tile and tower delay lines, the stretchers and condition stage, the periodic pulse counter, the link error counters, and the spike encoder and neuron datapaths. ``doc/upsets.rst`` lists each group with its effect, because triplicating the datapaths was not part of this design.
+- *Blocking.* An upset of the rate memory wrapper's ``bypass_reg`` in the cycle after the memory read of an HM_STATUS access can make that one read return another readout's count, or the count from before the last visit. At a visit the record it feeds is caught by the readout index stored in the record's code.
 - A deadtime count corrupted in all three copies keeps the trigger dead until its watchdog timeout plus 16 cycles, because the trigger holds an illegal state until its local reset.
 - A time tag whose count and cycle field disagree (an upset in two copies) cannot be repaired by a local reset of COUNT, which resets repeatedly until safe mode. Only a global reset recovers it, because the time tag survives local resets.
 - Local resets of COUNT that come more often than the PPS period keep the time tag from re-acquiring PPS while it flywheels, because each reset clears the spacing measurement.
 - A stopped time base silences TRIGGER as well as COUNT, because the trigger's beat checks that the time base moves.
-- The link receiver's lock state (lock flag, lock slot, expected sequence, discard count) is not triplicated, so an upset can drop lock and leave the tower unknown for a few frames with no fault logged.
+- The link receiver's hunt history is not triplicated, so an upset can delay a lock by one frame, with the tower unknown meanwhile.
+- Single-bit errors corrected in the message queue, the rate memory, the in-flight queue and the two logs are not counted in any register. Two upsets in one queued message word before it is sent make that word undefined, and the message carries QUEUE_UNCORR.
+- The ``busy_i`` and ``pps_i`` synchronizer copies are not refreshed from their vote, so upsets in two copies within two cycles pass. This is outside the single-upset bar.
 - Two upsets in one shadow word within one scrub sweep (1,792 cycles when idle) are uncorrectable and lead to a safe load, and two upsets in one copy-pipeline triplet in one cycle can load a wrong active word that CFG_CRC, taken from the read-back, does not see. These are the residual limits of the shadow set and the copy.
 - A byte slip of a locked link is recovered within 42 cycles of the first frame at the new alignment, because lock must first drop after four discarded frames. The 32-cycle relock bound holds from the first clean frame after the loss.
 
 Verification
 ------------
 
-- ``tb_flush_phases`` fails: in message 71, word 4 reads 0x00010001 where the model expects 0x00050005. The neural path and the model disagree on a tick held at one flush phase, and the case has not yet been traced to either side.
-- ``tb_upset_logs`` and ``tb_upset_health`` fail on UPSET_COUNT of HEALTH (group 2), which grows by 19,962 and 739 where the model expects 1,681 and 731. The health monitor counts every rate word that a visit corrects or rejects in its group, while the specification counts triplet disagreements only. The specification and the RTL must be brought together. Every other check of both cases passes up to that point.
-- ``tb_smoke_teamsim`` fails: assertion ``a_age_next`` of the tower delay checker fires from the random two-state start in the simulator. It has not yet been traced to the checker or the design, and the case passes under Verilator.
 - ``make test-long`` was started on this release but had not finished at the time of writing. The two-million-cycle upset run (with the upsets by name pattern into the hardened groups added) and the 1,250-event acceptance run have no figures on this release. ``tb_smoke_icarus`` passed in it, in 1,037 s.
 - The unbounded trigger proofs run at a queue depth of 8, L from 12 to 20 and W from 1 to 5, and the bounded ones for 32 cycles at L = 20 and W = 1, which reach full occupancy (7 of 8 entries). The shipped depth of 128 and L above 20 are covered by simulation only (the trigger unit tests, ``tb_min_spacing``, ``formal_props_teamsim``) and by the checker assertions.
 - The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
 - No 32-bit event or class counter wraps in simulation time, because that takes 2^32 events. Counter wrap is tested by near-wrap values written into all three copies in the ``counters`` unit test, and ``tb_counter_wrap`` wraps the 16-bit time base and the prescale counts.
 - The mutant equivalence proofs run at the proof size. Rows whose text occurs more than once in their file (M05, M08, M10, M14) are found by their line number alone, so an edit above them must correct that number. The draw can pick a line inside a constant function, which makes a weak mutant.
-- The top-level upset cases reach only triplet copies and memory arrays, because the testbench cannot deposit into plain flops under Verilator. The unprotected groups of ``doc/upsets.rst`` are therefore not upset at the top level.
+- The top-level upset cases reach only triplet copies and memory arrays, because the testbench cannot deposit into plain flops under Verilator. The unprotected groups of ``doc/upsets.rst`` and the coded words of the message queue, a register array, are therefore not upset at the top level. The queue words are flipped in the ``evt_out_upset`` unit test.
+- The long upset runs (``tb_upset_100k`` and ``tb_upset_2M``) check decisions, messages, counters, read-backs and PREADY, but not UPSET_COUNT, because the testbench does not count their upsets by unit group. The shorter ``tb_upset_*`` cases check every group's count.
+- The coincidence unit, trigger, link group, counters, event output and input conditioner gather their triplet mismatches without a register, so ``tb_upset_mismatch`` flips the mismatch triplets of the configuration unit, health monitor, spike encoder, both neuron layers and fault manager only.
 - ``neural`` with seed 3 (``make test-neural`` with ``+seed=3``, not in ``make test``) fails its spike drop-count check by one drop, which is thought to be the three-cycle lag of the count at the check but has not been shown.
 - The HM_STATUS reads of the upset cases may wait up to 1,024 cycles, a bound the testbench chose because the specification gives none.
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
@@ -42,7 +41,7 @@ Verification
 - The stuck-state hooks and ``force_cfg`` turn every assertion off for a few cycles around a deposit, because the triplet checkers see three copies change with no load.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
-- The hardening of this release (the triplicated APB slave, copy pipeline, trigger stages, health monitor and neural control, the coded logs and rate words, the rebuilt tower delay and the upset counts) changes the architecture, and no review of it by reviewers outside the design has been held.
+- The hardening of this release (the triplicated APB slave and read path, copy and check pipelines, trigger stages, window registers, link state, health monitor and neural control, the voted busy and PPS synchronizers, the coded logs, rate words and message queue, the rebuilt tower delay and the upset counts) changes the architecture, and no review of it by reviewers outside the design has been held.
 
 Implementation
 --------------

@@ -52,7 +52,6 @@ CFG            Running CRC of the sweep                                    One p
 COUNT          Step check registers of the time tag                        One missed COUNT beat                                                          Yes
 All            Heartbeat output registers                                  One extra or missing beat. It can time out only a unit whose WD_TIMEOUT is      Yes
                                                                            at most twice its beat interval (HEALTH at the lowest legal value, 64)
-HEALTH         Mismatch output register, and that of the fault manager     One UPSET_COUNT step too many or too few                                        No
 =============  ==========================================================  ==============================================================================  ====
 
 Each readout has a single two-flop synchronizer, and its upset acts on the
