@@ -489,14 +489,15 @@ t0 + L.
 
 The queue entries, the register that writes them and the register that holds
 the head word are SEC-DED code words, and a single-bit error in one of them is
-corrected as the entry is read. The queue pointers and level, the copies of
-the time base and of the head t0, every decision stage with its uncorrectable
-flag, the record of tick outputs, the deadtime control, and the decision,
-engine and accepted-event outputs are triplicated. A single upset in any of
-them changes no decision, flag, count or message. The two flops of the busy
-synchronizer are not protected. An upset in either one changes busy for one
-cycle, so it can make one cycle dead or live and change the decision of the
-event due in that cycle to or from DEAD, with no flag.
+corrected as the entry is read. The queue pointers and level, the copies of the
+time base and of the head t0, the flag that takes the head out of the queue,
+every decision stage with its uncorrectable flag, the record of tick outputs,
+the deadtime control, and the decision, engine and accepted-event outputs are
+triplicated. A single upset in any of them changes no decision, flag, count or
+message. The two flops of the busy synchronizer are not protected. An upset in
+either one changes busy for one cycle, so it can make one cycle dead or live
+and change the decision of the event due in that cycle to or from DEAD, with no
+flag.
 
 Deadtime
 ~~~~~~~~

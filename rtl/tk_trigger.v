@@ -86,6 +86,7 @@ module tk_trigger #(
   wire flight_empty;
   wire [CODE_W-1:0] flight_head;
   wire pop;
+  wire head_valid_next;
 
   // Encode each closed window for the in-flight queue
   wire [CODE_W-1:0] entry_code;
@@ -158,14 +159,14 @@ module tk_trigger #(
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       (!flight_empty && !pop),
+      .d_i       (head_valid_next),
       .q_o       (head_valid),
       .mismatch_o(head_mismatch)
   );
 
-  // Decode the queue output a cycle early and keep its t0 triplicated, so
-  // the due check starts from a register and not from the decoder. The copy
-  // always holds the t0 of the word in head_code_reg.
+  // Decode the queue output, which is the head word of the next cycle. The
+  // triplicated copy of its t0 always holds the t0 of the word in
+  // head_code_reg.
   wire [ENTRY_W-1:0] flight_entry;
   wire flight_single_err;
   wire flight_uncorr;
@@ -192,27 +193,61 @@ module tk_trigger #(
       .mismatch_o(head_t0_mismatch)
   );
 
-  // Keep the time base of this cycle in a register, loaded with the input
-  // plus one. The time base advances by exactly one every cycle, so this
-  // takes the late time base input off the path through the due check into
-  // the queue write enables. Only the first cycle after reset differs, while
-  // the queue is still empty. It is triplicated because one flipped bit
-  // would move a decision.
-  wire [T0_W-1:0] timebase_reg;
+  // Keep the time base of the next cycle in a register, loaded with the input
+  // plus two and reset to the time base of cycle 1. The time base advances by
+  // exactly one every cycle, so this takes the late time base input off the
+  // due check. It is triplicated because one flipped bit would move a
+  // decision.
+  localparam [T0_W-1:0] TIMEBASE_START = 1;
+  localparam [T0_W-1:0] TIMEBASE_AHEAD = 2;
+
+  wire [T0_W-1:0] timebase_ahead;
   wire timebase_mismatch;
 
   tk_tmr_reg #(
-      .WIDTH(T0_W)
+      .WIDTH      (T0_W),
+      .RESET_VALUE(TIMEBASE_START)
   ) u_timebase (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       (timebase_i[T0_W-1:0] + 1'b1),
-      .q_o       (timebase_reg),
+      .d_i       (timebase_i[T0_W-1:0] + TIMEBASE_AHEAD),
+      .q_o       (timebase_ahead),
       .mismatch_o(timebase_mismatch)
   );
 
-  // Check the head for its due cycle
+  // Check the queue output a cycle ahead and register the pop, so that the
+  // queue write enables start from a register. A word entering the head
+  // register is never past its due cycle, so a t0 equal to due_t0 is enough
+  // for it, and this compare is shorter after the decoder than an age compare.
+  // A head already in the register is compared by its age, so it also leaves
+  // when overdue.
+  wire [T0_W-1:0] due_t0;
+  wire [T0_W-1:0] head_age_next;
+  wire pop_next;
+  wire pop_mismatch;
+
+  assign due_age = cfg_latency_i - LEAD;
+  assign due_t0 = timebase_ahead - {1'b0, due_age};
+  assign head_valid_next = !flight_empty && !pop;
+  assign head_age_next = timebase_ahead - head_t0_early;
+
+  // An uncorrectable head leaves at once, so it can never block the queue
+  assign pop_next = head_valid_next && (flight_entry[SUM_W+:T0_W] == due_t0 || flight_uncorr ||
+      (head_valid && head_age_next >= {1'b0, due_age}));
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_pop (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (pop_next),
+      .q_o       (pop),
+      .mismatch_o(pop_mismatch)
+  );
+
+  // Decode the head and its age
   wire [ENTRY_W-1:0] head_entry;
   wire head_single_err;
   wire head_uncorr;
@@ -232,12 +267,8 @@ module tk_trigger #(
 
   assign head_t0 = head_entry[SUM_W+:T0_W];
   assign head_summary = head_entry[SUM_W-1:0];
-  assign head_age = timebase_reg - head_t0_early;
-  assign due_age = cfg_latency_i - LEAD;
+  assign head_age = head_age_next - 1'b1;
   assign head_due = head_age >= {1'b0, due_age};
-
-  // An uncorrectable head leaves at once, so it can never block the queue
-  assign pop = head_valid && (head_due || head_uncorr);
 
   // Find the neural ticks overlapping [t0 - p, t0 + W - 1]
   wire [T0_W-1:0] first_cycle;
@@ -419,7 +450,7 @@ module tk_trigger #(
   wire beat_mismatch;
 
   assign head_overdue = head_valid && !head_uncorr && head_due && (head_age != {1'b0, due_age});
-  assign time_moves   = timebase_reg == timebase_i[T0_W-1:0];
+  assign time_moves   = timebase_ahead == timebase_i[T0_W-1:0] + 1'b1;
 
   tk_tmr_reg #(
       .WIDTH(1)
@@ -434,9 +465,9 @@ module tk_trigger #(
 
   assign heartbeat_o = beat;
   assign tmr_mismatch_o = push_mismatch | head_mismatch | head_t0_mismatch | timebase_mismatch |
-      s1_mismatch | s1_data_mismatch | ring_mismatch | s2_mismatch | s2_data_mismatch |
-      deadtime_mismatch | engines_mismatch | flight_fault_mismatch | beat_mismatch |
-      flight_ptr_mismatch;
+      pop_mismatch | s1_mismatch | s1_data_mismatch | ring_mismatch | s2_mismatch |
+      s2_data_mismatch | deadtime_mismatch | engines_mismatch | flight_fault_mismatch |
+      beat_mismatch | flight_ptr_mismatch;
 
   // Leave the queue level and the error flags to the bound checker
   wire unused_status = ^{
@@ -450,7 +481,6 @@ module tk_trigger #(
     flight_level,
     head_single_err,
     flight_single_err,
-    flight_uncorr,
     flight_entry[SUM_W-1:0]
   };
 

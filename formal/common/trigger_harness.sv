@@ -323,10 +323,11 @@ module trigger_harness #(
   };
 
   // Queue facts: entries are ordered and spaced in age, the head register follows the head
-  // slot, and the queue is never full
-  wire [7:0] queue_ok = {
+  // slot, the registered pop is the due check of the head, and the queue is never full
+  wire [8:0] queue_ok = {
     !u_dut.flight_full,
-    u_dut.timebase_reg == now,
+    u_dut.timebase_ahead == now + 1'b1,
+    u_dut.pop == (head_valid && (u_dut.head_due || u_dut.head_uncorr)),
     !push_valid || gap_reg == 1,
     !push_valid || now - push_t0 == window_t0 + 1'b1,
     &slot_age_ok,
