@@ -29,10 +29,13 @@ Verification
 - The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
 - No 32-bit event or class counter wraps in simulation time, because that takes 2^32 events. Counter wrap is tested by near-wrap values written into all three copies in the ``counters`` unit test, and ``tb_counter_wrap`` wraps the 16-bit time base and the prescale counts.
-- The mutant equivalence proofs run at the proof size. Rows whose text occurs more than once in their file (M05, M08, M10, M14) are found by their line number alone, so an edit above them must correct that number. The draw can pick a line inside a constant function, which makes a weak mutant.
+- The mutant equivalence proofs run at the proof size. Rows whose text occurs more than once in their file (M05, M08, M14) are found by their line number alone, so an edit above them must correct that number. The draw can pick a line inside a constant function, which makes a weak mutant.
 - The top-level upset cases reach only triplet copies and memory arrays, because the testbench cannot deposit into plain flops under Verilator. The unprotected groups of ``doc/upsets.rst`` and the coded words of the message queue, a register array, are therefore not upset at the top level. The queue words are flipped in the ``evt_out_upset`` unit test.
 - The long upset runs (``tb_upset_100k`` and ``tb_upset_2M``) check decisions, messages, counters, read-backs and PREADY, but not UPSET_COUNT, because the testbench does not count their upsets by unit group. The shorter ``tb_upset_*`` cases check every group's count.
 - The coincidence unit, trigger, link group, counters, event output and input conditioner gather their triplet mismatches without a register, so ``tb_upset_mismatch`` flips the mismatch triplets of the configuration unit, health monitor, spike encoder, both neuron layers and fault manager only.
+- ``python3 dv/mutants/mutants.py draw --add --count 1`` without ``--kind`` appends every candidate line of the control half, because a count of 0 in the split is taken as no limit. Single rows are drawn with ``--kind data`` or ``--kind control``.
+- The model refuses a setup commit of HM_WINDOW that can take effect after the sweep counter has passed the new window, because the phase of the rate windows then depends on the cycle of the flush, which the model does not track. The upset cases commit the health words first for this reason.
+- The trigger takes a head word that reaches the head register already past its due cycle out one cycle after it arrives. This cannot happen while the time base and the queue follow their proved invariants, and no test reaches it.
 - ``neural`` with seed 3 (``make test-neural`` with ``+seed=3``, not in ``make test``) fails its spike drop-count check by one drop, which is thought to be the three-cycle lag of the count at the check but has not been shown.
 - The HM_STATUS reads of the upset cases may wait up to 1,024 cycles, a bound the testbench chose because the specification gives none.
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
@@ -46,13 +49,13 @@ Verification
 Implementation
 --------------
 
-- The full-size design misses the clock before placement. ``make synth`` gave -0.04 ns at 10.42 ns at the slow corner (3 endpoints, -0.13 ns in total), on the window timer of the fault manager, and tk_health_mon (+0.24 ns) and tk_cfg (+0.29 ns) are under 0.3 ns. Two rounds of RTL fixes were made in this release: the rebuilt tower delay, prefix-tree time tag adders and a balanced CRC step closed the earlier paths, and the registered log head took the APB read of the fault log from -0.44 ns to +0.24 ns. The window timer path arrived with the hardening of the fault manager and has not been fixed.
-- The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its compile takes 20 s and its run 265 s of processor time, measured on a busy machine, and it took 508 s of wall time in the CI run. The compile was cut from about 500 s by faster SEC-DED mask functions and flat generate loops in the active set, and the run of 2,036 cycles is now most of the time.
-- A full ``.ci/run`` took about 57 minutes on 8 cores with ``make test-long`` beside it, of which ``make test`` took 49 minutes (the seven trigger unit tests about 11 minutes each). It has not been timed on 2 cores, where it would take well over the two hours that CI allows, by the processor time of the 8-core run.
-- The tk_coinc unit is 78,682 cells at full size, over the 40,000 cells up to which a unit is laid out whole, because its delay lines hold about 24,000 flip-flops. It is laid out at the proof size only.
-- Of the units set to full size, only tk_input_cond, tk_link_rx, tk_counters and tk_evt_out have been laid out and proved equal to their RTL at full size. tk_spike_enc, tk_neuron_l2, tk_trigger, tk_fault_mgr and tk_health_mon are set to full size but their layouts and equivalence proofs were not run on this release, and the other units' layouts were made on the design before this release.
-- The four full-size layouts have fast-corner hold slack under the 0.2 ns repair margin, though none is negative, because hold repair stops at zero slack.
-- ``make gates-tb``, ``make gates-xstart`` and ``make gates-upset`` were not run on this release, because the layouts they read were not rerun.
+- The full-size design misses the clock before placement. ``make synth`` on the RTL of this release (commit fa3d561) gave -0.25 ns at 10.42 ns at the slow corner, at 42 endpoints of the live count of tk_counters, whose increment starts from the deadtime control of the trigger (-5.67 ns in total). The run just before the trigger's due check was cut (commit b8eda3b) met the clock with +0.57 ns, and there the same path had +1.86 ns. Three rounds of RTL fixes were made (the rebuilt tower delay, the fault manager's chunked window timer, the cut paths of the configuration unit, health monitor and trigger), and each round moved the worst path to another unit, because synthesis trades spare time for area and a unit's slack moves by up to 2 ns between runs.
+- The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its run of 2,036 cycles took 263 s of processor time on a busy machine, after the faster search of upset targets, and its compile about 20 s.
+- CI has not been shown to fit in two hours on 2 cores. A ``.ci/run`` of commit d774b84 on 2 cores (``taskset``), on a machine busy with other work, took 461 s for lint, 20 s for elaboration and 424 s for the proofs, and 2,984 s to build the top-level testbench (2,244 s of it C++ compile), and had run no test after 54 minutes, when it was stopped. The unit testbenches of the trigger, coincidence, counters and event output are now built once for all their tests, which takes about 3,500 s of processor time off ``make test``. The top-level cases are bound by their run time, about a third of which goes to the force triggers that the stuck-state hooks put on every triplet copy.
+- tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
+- tk_cfg ends with 0.197 ns of hold slack at the fast corner, 3 ps under the 0.2 ns margin though not negative, because the extracted wires take back up to 0.1 ns of what hold repair aims at (0.3 ns).
+- ``make pnr`` was run as its steps (``make pnr-UNIT`` and ``make equiv-UNIT`` for every unit, then the layout report check), not as the one command. The layouts of tk_coinc and tk_neuron_l1 are from commit c4c16ff, tk_trigger from fa3d561 and the others from b8eda3b, and no RTL of a unit changed between its layout and fa3d561.
+- ``make gates-tb`` runs the short case by default. The smoke case takes about an hour and up to 6.7 GB at gate level and was not run on this release. Each routed upset run flips 250 copies, so most copies of tk_counters and tk_cfg are not flipped in one run, and the upset runs of units other than tk_trigger ran on the netlists of commit b8eda3b.
 - KLayout DRC and LVS of the merged GDS have not been run. The rule checks are the router's and the flow's final check.
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
 - In units with macros the equivalence check runs without the synthesis-stage hints, because the stage files leave the macros undefined.
