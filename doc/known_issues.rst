@@ -24,7 +24,7 @@ Design
 Verification
 ------------
 
-- ``make test-long`` was started on this release but had not finished at the time of writing. The two-million-cycle upset run (with the upsets by name pattern into the hardened groups added) and the 1,250-event acceptance run have no figures on this release. ``tb_smoke_icarus`` passed in it, in 1,037 s.
+- ``make test-long`` ran on commit 670e86c, before the last round of hardening and timing changes, and was not run again on the RTL of this release, because its two runs take about 1.5 and 2 hours. There the 1,250-event acceptance run kept 1,250 of 1,250 clean-run accepts and the two-million-cycle upset run passed with 3,998 upsets. The Icarus smoke case of ``make test-long`` passed on the release before.
 - The unbounded trigger proofs run at a queue depth of 8, L from 12 to 20 and W from 1 to 5, and the bounded ones for 32 cycles at L = 20 and W = 1, which reach full occupancy (7 of 8 entries). The shipped depth of 128 and L above 20 are covered by simulation only (the trigger unit tests, ``tb_min_spacing``, ``formal_props_teamsim``) and by the checker assertions.
 - The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
@@ -50,7 +50,7 @@ Implementation
 --------------
 
 - The full-size design misses the clock before placement. ``make synth`` on the RTL of this release (commit fa3d561) gave -0.25 ns at 10.42 ns at the slow corner, at 42 endpoints of the live count of tk_counters, whose increment starts from the deadtime control of the trigger (-5.67 ns in total). The run just before the trigger's due check was cut (commit b8eda3b) met the clock with +0.57 ns, and there the same path had +1.86 ns. Three rounds of RTL fixes were made (the rebuilt tower delay, the fault manager's chunked window timer, the cut paths of the configuration unit, health monitor and trigger), and each round moved the worst path to another unit, because synthesis trades spare time for area and a unit's slack moves by up to 2 ns between runs.
-- The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its run of 2,036 cycles took 263 s of processor time on a busy machine, after the faster search of upset targets, and its compile about 20 s.
+- The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its run of 2,036 cycles took 263 s of processor time on a busy machine, after the faster search of upset targets, and its compile about 20 s. In the CI run of commit 2bede33 it took 483 s of wall time.
 - CI has not been shown to fit in two hours on 2 cores. A ``.ci/run`` of commit d774b84 on 2 cores (``taskset``), on a machine busy with other work, took 461 s for lint, 20 s for elaboration and 424 s for the proofs, and 2,984 s to build the top-level testbench (2,244 s of it C++ compile), and had run no test after 54 minutes, when it was stopped. The unit testbenches of the trigger, coincidence, counters and event output are now built once for all their tests, which takes about 3,500 s of processor time off ``make test``. The top-level cases are bound by their run time, about a third of which goes to the force triggers that the stuck-state hooks put on every triplet copy.
 - tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
 - tk_cfg ends with 0.197 ns of hold slack at the fast corner, 3 ps under the 0.2 ns margin though not negative, because the extracted wires take back up to 0.1 ns of what hold repair aims at (0.3 ns).
