@@ -27,7 +27,7 @@ Unit           Group                                                       Worst
 =============  ==========================================================  ==============================================================================  ====
 COND           Readout synchronizers (two flops per readout)               One cycle of a false or lost level, which the glitch filter passes at width 1   No
 COND           Glitch filter, holdoff and A/B merge state per readout      One false or lost tile hit, which can change one decision without a flag        No
-LINK           Byte window and frame check registers                       A frame that fails its CRC reads unknown, flagged as UNKNOWN_TOWER               Yes
+LINK           Byte window and frame check registers                       A frame that fails its CRC reads unknown, flagged as UNKNOWN_TOWER              Yes
 LINK           Hunt history of the eight byte positions                    A lock taken one frame late, the tower unknown meanwhile                        Yes
 LINK           CRC, sync, sequence and lock-loss counters                  One link error count wrong until the link group is reset                        No
 LINK           Frame strobe                                                None, because no unit reads the strobe                                          Yes
@@ -40,16 +40,16 @@ HEALTH         Rate memory read register and write-back registers          A fli
 COINC          Tile and tower delay lines, taps and output registers       One tile or tower state wrong for one cycle, which can open a window            No
 COINC          Stretchers, condition stage and edge detector history       One summary bit or one opener edge wrong, changing one decision                 No
 COINC          Periodic pulse counter and its decoded period               Every later periodic pulse shifted until the next host commit or safe load      No
-SPIKE          Edge detector, pending counts and spike vectors             The spikes of one or more ticks change without a flag                          No
-SPIKE          Drop count adder pipeline                                   SPIKE_OVERFLOW off by the dropped hits of one cycle                            No
-L1, L2         Spike latches, gated weights, accumulators, membranes,      The spikes of the following ticks change without a flag                        No
+SPIKE          Edge detector, pending counts and spike vectors             The spikes of one or more ticks change without a flag                           No
+SPIKE          Drop count adder pipeline                                   SPIKE_OVERFLOW off by the dropped hits of one cycle                             No
+L1, L2         Spike latches, gated weights, accumulators, membranes,      The spikes of the following ticks change without a flag                         No
                refractory counts, decoded rows, parameter copies
-CFG            Shadow macro output register                                One bit of one read flipped and corrected, counted in CFG_ECC[15:0] or         Yes
+CFG            Shadow macro output register                                One bit of one read flipped and corrected, counted in CFG_ECC[15:0] or          Yes
                                                                            written back by the scrubber as for a stored upset
-CFG            Uncorrectable flag pair of the shadow read                  None, because the flag is raised only when both flops agree                    Yes
-CFG            Shadow read code and scrub write-back buffer                A word written back with one flipped bit, corrected at the next visit          Yes
-CFG            Running CRC of the sweep                                    One pass spoiled, which the two-pass rule absorbs                              Yes
-COUNT          Step check registers of the time tag                        One missed COUNT beat                                                          Yes
+CFG            Uncorrectable flag pair of the shadow read                  None, because the flag is raised only when both flops agree                     Yes
+CFG            Shadow read code and scrub write-back buffer                A word written back with one flipped bit, corrected at the next visit           Yes
+CFG            Running CRC of the sweep                                    One pass spoiled, which the two-pass rule absorbs                               Yes
+COUNT          Step check registers of the time tag                        One missed COUNT beat                                                           Yes
 All            Heartbeat output registers                                  One extra or missing beat. It can time out only a unit whose WD_TIMEOUT is      Yes
                                                                            at most twice its beat interval (HEALTH at the lowest legal value, 64)
 =============  ==========================================================  ==============================================================================  ====
