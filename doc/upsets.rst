@@ -31,17 +31,12 @@ LINK           Byte window and frame check registers                       A fra
 LINK           Hunt history of the eight byte positions                    A lock taken one frame late, the tower unknown meanwhile                        Yes
 LINK           CRC, sync, sequence and lock-loss counters                  One link error count wrong until the link group is reset                        No
 LINK           Frame strobe                                                None, because no unit reads the strobe                                          Yes
-HEALTH         Rate memory wrapper ``bypass_reg``                          At a visit, another readout's record, which its stored index marks              No
-                                                                           uncorrectable. One HM_STATUS read can return another readout's count
-                                                                           or the count from before the last visit
-HEALTH         Rate memory read register and write-back registers          A flipped bit is corrected at the visit, a misplaced write-back makes two       Yes
-                                                                           records uncorrectable, and a lost one leaves a stale record, taken as at
-                                                                           a visit lost in a local reset
+HEALTH         Rate memory read register and the write and bypass data     A flipped bit of a code word, corrected at the visit or at the HM_STATUS read   Yes
+               registers of its wrapper
 COINC          Tile and tower delay lines, taps and output registers       One tile or tower state wrong for one cycle, which can open a window            No
 COINC          Stretchers, condition stage and edge detector history       One summary bit or one opener edge wrong, changing one decision                 No
 COINC          Periodic pulse counter and its decoded period               Every later periodic pulse shifted until the next host commit or safe load      No
 SPIKE          Edge detector, pending counts and spike vectors             The spikes of one or more ticks change without a flag                           No
-SPIKE          Drop count adder pipeline                                   SPIKE_OVERFLOW off by the dropped hits of one cycle                             No
 L1, L2         Spike latches, gated weights, accumulators, membranes,      The spikes of the following ticks change without a flag                         No
                refractory counts, decoded rows, parameter copies
 CFG            Shadow macro output register                                One bit of one read flipped and corrected, counted in CFG_ECC[15:0] or          Yes
@@ -53,6 +48,48 @@ COUNT          Step check registers of the time tag                        One m
 All            Heartbeat output registers                                  One extra or missing beat. It can time out only a unit whose WD_TIMEOUT is      Yes
                                                                            at most twice its beat interval (HEALTH at the lowest legal value, 64)
 =============  ==========================================================  ==============================================================================  ====
+
+Persistent groups in triplets
+-----------------------------
+
+The groups below act past their pipeline's depth, so they are held in
+triplets although they sit on a memory port or a datapath. Each triplet's
+disagreement joins the mismatch flag of its unit and is counted in that unit's
+UPSET_COUNT group, one count for each corrected upset. The instance paths are
+given from ``tk_top``, and the top-level testbench reaches them by these
+names.
+
+======  ===========================================  =====================================================
+Unit    Group                                        Triplets
+======  ===========================================  =====================================================
+HEALTH  Write enable and write address of the rate   ``u_health_mon.u_rate.u_rate_ram.g_macro.u_write``
+        memory wrapper                               (bit 8 the enable, bits 7:0 the address)
+HEALTH  Bypass flag of the rate memory wrapper       ``u_health_mon.u_rate.u_rate_ram.g_macro.u_bypass``
+SPIKE   Drop count pipeline that feeds               ``u_spike_enc.u_drop`` (drop flags),
+        SPIKE_OVERFLOW                               ``u_spike_enc.u_drop_groups`` (sums of 16 flags),
+                                                     ``u_spike_enc.u_drop_count`` (the count of the cycle)
+COUNT   Mismatch flag counted in TMR_MISMATCH        ``u_counters.u_mismatch_seen``
+======  ===========================================  =====================================================
+
+The rate memory keeps its write data and bypass data in plain registers,
+because both hold code words, and a flipped bit is corrected where the word is
+read. The macro output still goes to a register before any logic, and the vote
+of the bypass flag selects the read word ahead of the macro's clock-to-output
+time. A write that is lost or misplaced by upsets in two copies of one triplet
+is outside the bar. The record's stored readout index and sweep parity then
+still mark the record uncorrectable or stale at its next visit.
+
+The drop count keeps its three stages, so SPIKE_OVERFLOW counts each cycle's
+drops three cycles later, as before. Triplets were chosen over a coded word
+because every stage is a sum that a code would have to be computed around at
+each adder. Upsets in two copies of one stage in one cycle leave SPIKE_OVERFLOW
+wrong by at most the drops of that cycle.
+
+The flag counted in TMR_MISMATCH counts its own disagreement as that of any
+other counter triplet, so an upset of one copy adds one to both TMR_MISMATCH
+and UPSET_COUNT of COUNT, and a real disagreement in the same or the next
+cycle is still counted. Upsets in two copies in one cycle can add or lose one
+count of TMR_MISMATCH.
 
 Each readout has a single two-flop synchronizer, and its upset acts on the
 block exactly as a one-cycle glitch on the readout would.

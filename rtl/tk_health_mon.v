@@ -258,11 +258,13 @@ module tk_health_mon #(
   wire [COUNT_DATA_W-1:0] wr_count;
   wire [RATE_W-1:0] wr_last;
   wire [HIGH_W-1:0] wr_high;
+  wire rate_mismatch;
 
   tk_health_rate #(
       .DEPTH(N_RO)
   ) u_rate (
       .clk         (clk),
+      .rst_n       (rst_n),
       .rd_en_i     (ram_rd_en),
       .rd_addr_i   (ram_rd_addr),
       .rd_index_i  (hm_decode_reg ? rate_rd_addr_i : sweep_phase),
@@ -278,7 +280,8 @@ module tk_health_mon #(
       .wr_sweep_i  (timebase_i[IDX_W]),
       .wr_count_i  (wr_count),
       .wr_last_i   (wr_last),
-      .wr_high_i   (wr_high)
+      .wr_high_i   (wr_high),
+      .mismatch_o  (rate_mismatch)
   );
 
   // Register read data, triplicated
@@ -730,7 +733,7 @@ module tk_health_mon #(
   wire mismatch_self;
   wire mismatch_next = sweep_mismatch || control_mismatch || sums_mismatch || front_mismatch || read_mismatch ||
       |ro_mismatch || staged_mismatch || add_mismatch || class_mismatch || valid_mismatch ||
-      automask_mismatch || request_mismatch || log_mismatch || mismatch_self;
+      automask_mismatch || request_mismatch || log_mismatch || rate_mismatch || mismatch_self;
 
   tk_tmr_reg #(
       .WIDTH(1)

@@ -4,6 +4,7 @@ module tk_health_rate #(
     parameter DEPTH = 192
 ) (
     input clk,
+    input rst_n,
 
     input rd_en_i,
     input [$clog2(DEPTH)-1:0] rd_addr_i,
@@ -21,7 +22,9 @@ module tk_health_rate #(
     input wr_sweep_i,
     input [24:0] wr_count_i,
     input [23:0] wr_last_i,
-    input [15:0] wr_high_i
+    input [15:0] wr_high_i,
+
+    output mismatch_o
 );
 
   `include "tk_secded_width.vh"
@@ -95,13 +98,15 @@ module tk_health_rate #(
       .DEPTH(DEPTH),
       .WIDTH(WORD_W)
   ) u_rate_ram (
-      .clk      (clk),
-      .rd_en_i  (rd_en_i),
-      .rd_addr_i(rd_addr_i),
-      .rd_data_o(rd_data),
-      .wr_en_i  (wr_en_i),
-      .wr_addr_i(wr_addr_i),
-      .wr_data_i(wr_data)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en_i   (rd_en_i),
+      .rd_addr_i (rd_addr_i),
+      .rd_data_o (rd_data),
+      .wr_en_i   (wr_en_i),
+      .wr_addr_i (wr_addr_i),
+      .wr_data_i (wr_data),
+      .mismatch_o(mismatch_o)
   );
 
   // Register the macro output before any logic. Loading it in every cycle keeps a single

@@ -6,12 +6,14 @@ module tk_ram_1r1w #(
     parameter USE_MACRO = 0
 ) (
     input clk,
+    input rst_n,
     input rd_en_i,
     input [$clog2(DEPTH)-1:0] rd_addr_i,
     output [WIDTH-1:0] rd_data_o,
     input wr_en_i,
     input [$clog2(DEPTH)-1:0] wr_addr_i,
-    input [WIDTH-1:0] wr_data_i
+    input [WIDTH-1:0] wr_data_i,
+    output mismatch_o
 );
 
   localparam ADDR_W = $clog2(DEPTH);
@@ -37,7 +39,12 @@ module tk_ram_1r1w #(
         end
       end
 
-      assign rd_data_o = rd_data_reg;
+      assign rd_data_o  = rd_data_reg;
+      assign mismatch_o = 1'b0;
+
+      /* verilator lint_off UNUSEDSIGNAL */  // the flop array has no control registers to reset
+      wire unused_rst_n = rst_n;
+      /* verilator lint_on UNUSEDSIGNAL */
     end else if (DEPTH <= 256) begin : g_macro
       wire [MACRO_ADDR_W-1:0] macro_rd_addr;
       wire [MACRO_ADDR_W-1:0] macro_wr_addr;
@@ -45,11 +52,13 @@ module tk_ram_1r1w #(
       wire [SLICES*SLICE_W-1:0] macro_rd_data;
       (* unused *)
       wire [SLICES*SLICE_W-1:0] unused_b_dout;
-      reg wr_pending_reg;
-      reg [MACRO_ADDR_W-1:0] wr_addr_reg;
+      wire wr_pending_reg;
+      wire [MACRO_ADDR_W-1:0] wr_addr_reg;
       reg [WIDTH-1:0] wr_data_reg;
-      reg bypass_reg;
+      wire bypass_reg;
       reg [WIDTH-1:0] bypass_data_reg;
+      wire write_mismatch;
+      wire bypass_mismatch;
 
       // Widen addresses and data to the macro
       genvar b;
@@ -73,21 +82,44 @@ module tk_ram_1r1w #(
 
       // Delay each write by one cycle, so a read in the same cycle still finds the old word.
       // The macro has no collision handling, so a read that meets the delayed write takes its
-      // data from the bypass register instead.
+      // data from the bypass register instead. The write enable, write address and bypass flag
+      // are triplets, because one upset in them loses a write, misplaces it or hands a read
+      // another word, each under a valid code. The data registers hold the caller's code words.
+      tk_tmr_reg #(
+          .WIDTH(MACRO_ADDR_W + 1)
+      ) u_write (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .load_i    (1'b1),
+          .d_i       ({wr_en_i, wr_en_i ? macro_wr_addr : wr_addr_reg}),
+          .q_o       ({wr_pending_reg, wr_addr_reg}),
+          .mismatch_o(write_mismatch)
+      );
+
       always @(posedge clk) begin
-        wr_pending_reg <= wr_en_i;
         if (wr_en_i) begin
-          wr_addr_reg <= macro_wr_addr;
           wr_data_reg <= wr_data_i;
         end
       end
 
+      tk_tmr_reg #(
+          .WIDTH(1)
+      ) u_bypass (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .load_i    (rd_en_i),
+          .d_i       (wr_pending_reg && wr_addr_reg == macro_rd_addr),
+          .q_o       (bypass_reg),
+          .mismatch_o(bypass_mismatch)
+      );
+
       always @(posedge clk) begin
         if (rd_en_i) begin
-          bypass_reg <= wr_pending_reg && wr_addr_reg == macro_rd_addr;
           bypass_data_reg <= wr_data_reg;
         end
       end
+
+      assign mismatch_o = write_mismatch || bypass_mismatch;
 
       // Tile the macros over the width with BIST off and A_DLY and B_DLY tied high as the PDK requires
       genvar s;

@@ -596,7 +596,7 @@ module tk_health_mon_tb;
     int which;
     bit mismatch_before;
     c = $urandom % 3;
-    which = $urandom % 19;
+    which = $urandom % 21;
     mismatch_before = tmr_mismatch;
     case (which)
       0: `TK_FLIP(u_dut.u_sweep)
@@ -617,6 +617,8 @@ module tk_health_mon_tb;
       15: `TK_FLIP(u_dut.u_mismatch)
       16: `TK_FLIP(u_dut.u_sums)
       17: `TK_FLIP(u_dut.u_masklog.u_overflow_inc)
+      19: `TK_FLIP(u_dut.u_rate.u_rate_ram.g_macro.u_write)
+      20: `TK_FLIP(u_dut.u_rate.u_rate_ram.g_macro.u_bypass)
       default: `TK_FLIP(u_dut.u_automask)
     endcase
     #1;
@@ -625,21 +627,47 @@ module tk_health_mon_tb;
     upsets_done++;
   endtask
 
-  // Flip bypass_reg of the RAM wrapper after the memory read of readout r, so the visit of r
-  // reads the record in the bypass register, which belongs to another readout
-  task automatic upset_bypass(int r);
-    int wrong;
-    wrong = int'(u_dut.u_rate.u_rate_ram.g_macro.wr_addr_reg);
-    step();
-    if (u_dut.u_rate.u_rate_ram.g_macro.bypass_reg)
-      fail($sformatf("the sweep read of readout %0d took the bypass", r));
-    u_dut.u_rate.u_rate_ram.g_macro.bypass_reg = 1'b1;
-    $display("  bypass set at the read of readout %0d, which now reads the record of readout %0d",
-             r, wrong);
-    m_count_bad[r] = 1;
-    m_last_bad[r]  = 1;
-    m_high_bad[r]  = 1;
+  // Flip one bit of one copy of the rate memory's write triplet ({enable, address}) or of its
+  // bypass triplet. The vote must hide it, so the model takes no effect.
+  localparam int WRITE_ENABLE_BIT = 8;
+
+`define TK_RATE_RAM u_dut.u_rate.u_rate_ram.g_macro
+
+  task automatic upset_rate_copy(bit bypass, int b);
+    int c;
+    c = $urandom % 3;
+    if (bypass) `TK_FLIP(`TK_RATE_RAM.u_bypass)
+    else begin
+      case (c)
+        0: `TK_RATE_RAM.u_write.copy0_reg[b] = ~`TK_RATE_RAM.u_write.copy0_reg[b];
+        1: `TK_RATE_RAM.u_write.copy1_reg[b] = ~`TK_RATE_RAM.u_write.copy1_reg[b];
+        default: `TK_RATE_RAM.u_write.copy2_reg[b] = ~`TK_RATE_RAM.u_write.copy2_reg[b];
+      endcase
+    end
+    mismatch_due[cycle+1] = 1'b1;
     upsets_done++;
+  endtask
+
+  // Flip a copy of the bypass flag after the memory read of readout r, so that a plain flag
+  // would hand the visit of r the record in the bypass register, which belongs to another readout
+  task automatic upset_bypass(int r);
+    int other;
+    other = int'(`TK_RATE_RAM.wr_addr_reg);
+    step();
+    if (`TK_RATE_RAM.bypass_reg)
+      fail($sformatf("the sweep read of readout %0d took the bypass", r));
+    upset_rate_copy(1, 0);
+    $display("  bypass copy set at the read of readout %0d, beside the record of readout %0d", r,
+             other);
+  endtask
+
+  // Wait for the write-back of readout r and flip a copy of its write enable, or of one
+  // address bit, which as a plain flop would lose the write or move it to another readout
+  task automatic upset_write(int r, bit address);
+    while ((cycle % longint'(SWEEP)) != longint'(r + 3)) step();
+    if (!`TK_RATE_RAM.wr_pending_reg || int'(`TK_RATE_RAM.wr_addr_reg) != r)
+      fail($sformatf("no write-back of readout %0d to upset", r));
+    upset_rate_copy(0, address ? ($urandom % WRITE_ENABLE_BIT) : WRITE_ENABLE_BIT);
   endtask
 
   // Flip bits of the stored rate word of readout r in slice s, away from its visit
@@ -668,23 +696,6 @@ module tk_health_mon_tb;
       else if (s == 1) m_last_bad[r] = 1;
       else m_high_bad[r] = 1;
     end
-    upsets_done++;
-  endtask
-
-  // Flip one bit of the memory's write address while the record of readout r is written, so
-  // it lands on readout r + 128 and readout r keeps its record of the sweep before
-  task automatic upset_write_address(int r);
-    while ((cycle % longint'(SWEEP)) != longint'(r + 3)) step();
-    if (!u_dut.u_rate.u_rate_ram.g_macro.wr_pending_reg ||
-        int'(u_dut.u_rate.u_rate_ram.g_macro.wr_addr_reg) != r)
-      fail($sformatf("no write-back of readout %0d to upset", r));
-    u_dut.u_rate.u_rate_ram.g_macro.wr_addr_reg[7] = ~u_dut.u_rate.u_rate_ram.g_macro.wr_addr_reg[7];
-    m_count_bad[r] = 1;
-    m_last_bad[r] = 1;
-    m_high_bad[r] = 1;
-    m_count_bad[r+128] = 1;
-    m_last_bad[r+128] = 1;
-    m_high_bad[r+128] = 1;
     upsets_done++;
   endtask
 
@@ -884,12 +895,12 @@ module tk_health_mon_tb;
       pop_permille = 300;
     end
 
-    $display("phase 5c: bypass upset at a first visit after a local reset");
+    $display("phase 5c: bypass copy upset at a first visit after a local reset");
     read_enable = 0;
     while (read_busy) step();
     begin
       int target_ro;
-      bit bad_seen;
+      bit clean_seen;
       local_rst = 1'b1;
       run(16);
       local_rst = 1'b0;
@@ -898,23 +909,22 @@ module tk_health_mon_tb;
       for (int k = 0; k < 200 && target_ro < 0; k++) begin
         step();
         if (u_dut.sweep_slot && u_dut.ram_rd_en &&
-            $countones(u_dut.ram_rd_addr ^ u_dut.u_rate.u_rate_ram.g_macro.wr_addr_reg) >= 3)
+            $countones(u_dut.ram_rd_addr ^ `TK_RATE_RAM.wr_addr_reg) >= 3)
           target_ro = int'(u_dut.ram_rd_addr);
       end
       if (target_ro < 0) fail("no read with a record three index bits away");
       else begin
         upset_bypass(target_ro);
-        bad_seen = 0;
+        clean_seen = 0;
         for (int k = 0; k < 8; k++) begin
           step();
           if (u_dut.add_valid_reg && int'(u_dut.add_idx_reg) == target_ro &&
-              u_dut.add_fresh_reg && u_dut.count_bad && u_dut.last_bad && u_dut.high_bad)
-            bad_seen = 1;
+              u_dut.add_fresh_reg && !u_dut.count_bad && !u_dut.last_bad && !u_dut.high_bad)
+            clean_seen = 1;
         end
-        if (!bad_seen) fail($sformatf("the bypassed record of readout %0d was not uncorrectable",
-                                      target_ro));
-        else $display("  ok: the first visit of readout %0d read its record as uncorrectable",
-                      target_ro);
+        if (!clean_seen) fail($sformatf("the visit of readout %0d did not read its own record",
+                                        target_ro));
+        else $display("  ok: the first visit of readout %0d read its own record", target_ro);
       end
       read_enable = 1;
       run(2 * WINDOW_CYCLES);
@@ -930,6 +940,73 @@ module tk_health_mon_tb;
     $display("  window %0d at sweep %0d, phase 255", cfg_window, m_sweep);
     run(SWEEP + 7);
     cfg_window = 16'(WINDOW);
+    run(2 * WINDOW_CYCLES);
+
+    $display("phase 5e: rate memory upsets at the visits of a stuck-high readout");
+    read_enable = 0;
+    while (read_busy) step();
+    begin
+      int ro;
+      int kind;
+      longint onset;
+      bit masked;
+      ro = N_DIRECTED;
+      target[ro] = 10;
+      run(2 * WINDOW_CYCLES);
+      if (ro_mask[ro]) fail($sformatf("readout %0d masked before its onset", ro));
+      level_stuck[ro] = 1;
+      onset = cycle;
+      masked = 0;
+      kind = 0;
+      while (!masked && cycle - onset < 2 * WINDOW_CYCLES) begin
+        case (kind % 3)
+          0: upset_write(ro, 0);
+          1: upset_write(ro, 1);
+          default: begin
+            while (!(u_dut.sweep_slot && u_dut.ram_rd_en && int'(u_dut.ram_rd_addr) == ro)) step();
+            upset_bypass(ro);
+          end
+        endcase
+        kind++;
+        for (int k = 0; k < SWEEP / 2 && !masked; k++) begin
+          step();
+          masked = ro_mask[ro];
+        end
+      end
+      if (!masked) fail($sformatf("stuck readout %0d not masked within two rate windows", ro));
+      else $display("  ok: readout %0d masked %0d cycles after onset, as the model, with %0d upsets",
+                    ro, cycle - onset, kind);
+      read_enable = 1;
+      run(WINDOW_CYCLES);
+    end
+
+    $display("phase 5f: bypass copy upsets after the memory read of HM_STATUS accesses");
+    read_enable = 0;
+    while (read_busy) step();
+    for (int k = 0; k < 24; k++) begin
+      int wait_cycles;
+      // Request while the sweep holds the memory, so the read is issued in a later cycle
+      while ((cycle % longint'(SWEEP)) >= longint'(N_RO - 16)) step();
+      rate_rd_req = 1'b1;
+      rate_rd_addr = 8'((k < 8) ? N_DIRECTED : $urandom % N_RO);
+      read_busy = 1;
+      read_wait = 0;
+      read_hist.delete();
+      wait_cycles = 0;
+      do begin
+        step();
+        wait_cycles++;
+      end while (!(u_dut.ram_rd_en && !u_dut.sweep_slot) && wait_cycles < 600);
+      if (wait_cycles >= 600) fail("HM_STATUS read not issued to the memory");
+      step();
+      upset_rate_copy(1, 0);
+      while (read_busy) step();
+      run($urandom % 64);
+    end
+    $display("  ok: 24 HM_STATUS reads with a bypass copy upset");
+    read_enable = 1;
+    level_stuck[N_DIRECTED] = 0;
+    target[N_DIRECTED] = -1;
     run(2 * WINDOW_CYCLES);
 
     $display("phase 6: upset in one copy of the auto-mask triplet");
@@ -989,19 +1066,18 @@ module tk_health_mon_tb;
       upset_rate(RO_HYST, 1, 2);
       upset_rate(RO_DEAD, 0, 2);
       run(SWEEP);
-      // A misplaced record leaves the kept last count stale until the next visit
       read_enable = 0;
-      upset_write_address(RO_STUCK);
+      upset_write(RO_STUCK, 1);
       run(SWEEP);
-      upset_write_address(RO_EXACT);
+      upset_write(RO_EXACT, 1);
       unmasked = 0;
       for (int k = 0; k < 2 * WINDOW_CYCLES; k++) begin
         step();
         if (!ro_mask[RO_STUCK]) unmasked = 1;
       end
       read_enable = 1;
-      if (unmasked) fail("an uncorrectable or misplaced record unmasked the stuck readout");
-      else $display("  ok: uncorrectable, misplaced and stale records staged no mask change");
+      if (unmasked) fail("an uncorrectable record or a write address upset unmasked the stuck readout");
+      else $display("  ok: uncorrectable records and write address upsets staged no mask change");
     end
     begin
       pop_permille = 0;

@@ -34,7 +34,7 @@ LEAF_FIFO_CHECKERS := dv/checkers/tk_fifo_chk.sv dv/checkers/tk_tmr_reg_chk.sv
 LEAF_RAM_SP_FILES := rtl/tk_ram_sp.v $(LEAF_MODELS_1P) $(LEAF_DIR)/tk_ram_sp_lane.sv \
 	$(LEAF_DIR)/tk_ram_sp_tb.sv
 LEAF_RAM_SP_CHECKERS := dv/checkers/tk_ram_sp_chk.sv
-LEAF_RAM_1R1W_FILES := rtl/tk_ram_1r1w.v $(LEAF_MODELS_2P) $(LEAF_DIR)/tk_ram_1r1w_lane.sv \
+LEAF_RAM_1R1W_FILES := rtl/tk_ram_1r1w.v rtl/tk_tmr_reg.v $(LEAF_MODELS_2P) $(LEAF_DIR)/tk_ram_1r1w_lane.sv \
 	$(LEAF_DIR)/tk_ram_1r1w_tb.sv
 LEAF_RAM_1R1W_CHECKERS := dv/checkers/tk_ram_1r1w_chk.sv
 
