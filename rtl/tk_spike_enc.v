@@ -173,11 +173,17 @@ module tk_spike_enc #(
       .mismatch_o(output_mismatch)
   );
 
-  // Count drops over three cycles
-  reg [PAD_SPK-1:0] drop_reg;
-  reg [4:0] group_reg[0:N_GROUPS-1];
-  reg [DROP_W-1:0] drop_count_reg;
+  // Count drops over three cycles. Each stage is a triplet, because one upset in any of them
+  // would stay in SPIKE_OVERFLOW.
+  localparam GROUP_SUM_W = 5;
+
+  wire [PAD_SPK-1:0] drop_reg;
+  wire [GROUP_SUM_W*N_GROUPS-1:0] group_reg;
+  wire [DROP_W-1:0] drop_count_reg;
   wire [PAD_SPK-1:0] drop_pad;
+  wire drop_mismatch;
+  wire group_mismatch;
+  wire count_mismatch;
 
   generate
     if (N_SPK < PAD_SPK) begin : g_pad
@@ -187,18 +193,21 @@ module tk_spike_enc #(
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drop_reg <= {PAD_SPK{1'b0}};
-    end else begin
-      drop_reg <= drop_pad;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(PAD_SPK)
+  ) u_drop (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (drop_pad),
+      .q_o       (drop_reg),
+      .mismatch_o(drop_mismatch)
+  );
 
   reg [1:0] pair_sum[0:7];
   reg [2:0] quad_sum[0:3];
   reg [3:0] oct_sum[0:1];
-  reg [4:0] group_sum[0:N_GROUPS-1];
+  reg [GROUP_SUM_W*N_GROUPS-1:0] group_sum;
   integer g;
   integer j;
 
@@ -213,19 +222,20 @@ module tk_spike_enc #(
       for (j = 0; j < 2; j = j + 1) begin
         oct_sum[j] = {1'b0, quad_sum[2*j]} + {1'b0, quad_sum[2*j+1]};
       end
-      group_sum[g] = {1'b0, oct_sum[0]} + {1'b0, oct_sum[1]};
+      group_sum[GROUP_SUM_W*g+:GROUP_SUM_W] = {1'b0, oct_sum[0]} + {1'b0, oct_sum[1]};
     end
   end
 
-  always @(posedge clk) begin
-    for (g = 0; g < N_GROUPS; g = g + 1) begin
-      if (!rst_n) begin
-        group_reg[g] <= 5'd0;
-      end else begin
-        group_reg[g] <= group_sum[g];
-      end
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(GROUP_SUM_W * N_GROUPS)
+  ) u_drop_groups (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (group_sum),
+      .q_o       (group_reg),
+      .mismatch_o(group_mismatch)
+  );
 
   reg [5:0] group_pair[0:7];
   reg [6:0] group_quad[0:3];
@@ -234,7 +244,8 @@ module tk_spike_enc #(
 
   always @* begin
     for (j = 0; j < 8; j = j + 1) begin
-      group_pair[j] = {1'b0, group_reg[2*j]} + {1'b0, group_reg[2*j+1]};
+      group_pair[j] = {1'b0, group_reg[GROUP_SUM_W*(2*j)+:GROUP_SUM_W]} +
+          {1'b0, group_reg[GROUP_SUM_W*(2*j+1)+:GROUP_SUM_W]};
     end
     for (j = 0; j < 4; j = j + 1) begin
       group_quad[j] = {1'b0, group_pair[2*j]} + {1'b0, group_pair[2*j+1]};
@@ -245,19 +256,23 @@ module tk_spike_enc #(
     total = {1'b0, group_oct[0]} + {1'b0, group_oct[1]};
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drop_count_reg <= {DROP_W{1'b0}};
-    end else begin
-      drop_count_reg <= total;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(DROP_W)
+  ) u_drop_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (total),
+      .q_o       (drop_count_reg),
+      .mismatch_o(count_mismatch)
+  );
 
   wire unused_timebase = &{1'b0, timebase_i[`TK_TIMEBASE_W-1:SW]};
 
   // Gather the triplet mismatches. The gathering register is a triplet
   // too, so an upset in it is counted once like any other.
-  wire any_mismatch = phase_mismatch || last_mismatch || run_mismatch || output_mismatch;
+  wire any_mismatch = phase_mismatch || last_mismatch || run_mismatch || output_mismatch ||
+      drop_mismatch || group_mismatch || count_mismatch;
   wire tmr_mismatch_reg;
   wire own_mismatch;
 

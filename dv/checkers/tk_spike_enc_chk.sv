@@ -53,6 +53,20 @@ module tk_spike_enc_chk #(
   a_drop_range :
   assert property (@(posedge clk) disable iff (!rst_n) drop_count_o <= N_SPK);
 
+  // Count the drops of every cycle three cycles later
+  reg  [1:0] run_age;
+  wire [8:0] drop_now_count = 9'($countones(drop_now));
+
+  always @(posedge clk) begin
+    if (!rst_n) run_age <= 2'd0;
+    else if (run_age != 2'd3) run_age <= run_age + 2'd1;
+  end
+
+  a_drop_count :
+  assert property (@(posedge clk) disable iff (!rst_n || run_age != 2'd3) drop_count_o == $past(
+      drop_now_count, 3
+  ));
+
 endmodule
 
 bind tk_spike_enc tk_spike_enc_chk #(

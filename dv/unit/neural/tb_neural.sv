@@ -859,6 +859,43 @@ module tb_neural;
     if (overflow_ticks < 20)
       fail($sformatf("only %0d overflow ticks in the storm", overflow_ticks));
 
+    // One copy of a drop count stage upset at a time in a second storm: every drop counted as
+    // the reference, and one encoder mismatch pulse per upset
+    $display("neural: drop count upsets in a storm at cycle %0d", cyc);
+    begin
+      int mismatch_before;
+      int drop_upsets;
+      longint drops_before;
+      int unsigned r;
+      mismatch_before = mismatch_pulses[U_ENC];
+      drops_before = ref_drops;
+      drop_upsets = 0;
+      storm_inputs = 120;
+      density = 100;
+      for (int t = 0; t < 120; t++) begin
+        repeat (2 + int'(rnd() % 7)) next_cycle();
+        r = rnd();
+        case (t % 3)
+          0: `TB_FLIP(u_spike_enc.u_drop, r)
+          1: `TB_FLIP(u_spike_enc.u_drop_groups, r)
+          default: `TB_FLIP(u_spike_enc.u_drop_count, r)
+        endcase
+        drop_upsets++;
+      end
+      storm_inputs = 0;
+      density = 30;
+      run_ticks(10);
+      if (mismatch_pulses[U_ENC] - mismatch_before != drop_upsets)
+        fail($sformatf("%0d encoder mismatch pulses for %0d drop count upsets",
+                       mismatch_pulses[U_ENC] - mismatch_before, drop_upsets));
+      if (ref_drops - drops_before < 1000)
+        fail($sformatf("only %0d drops in the storm with upsets", ref_drops - drops_before));
+      if (dut_drops != ref_drops)
+        fail($sformatf("drops counted %0d under upsets, expected %0d", dut_drops, ref_drops));
+      $display("neural: %0d drop count upsets over %0d drops", drop_upsets,
+               ref_drops - drops_before);
+    end
+
     // Hold for a few ticks, then a flush
     $display("neural: hold and flush at cycle %0d", cyc);
     while ((cyc % 16) != 9) next_cycle();
