@@ -163,6 +163,11 @@ confirm a case. Each finding was confirmed in the RTL.
      - Severity
      - Fix
      - Covered by
+   * - 25
+     - TMR_MISMATCH counted through one plain flop. An upset set it with no disagreement, so the count was one high, or cleared it in the cycle after a real disagreement, which was then never counted, and TMR_MISMATCH and UPSET_COUNT disagreed.
+     - Medium
+     - The flop is a triplet whose own disagreement joins the counted group, so an upset of one copy counts once in both registers.
+     - counters_upset (1,578 copy upsets of the flag alone or in the cycle of a real disagreement and 881 in the cycle after one, TMR_MISMATCH and the unit's mismatch output against the model in every cycle), the a_mismatch_count assertion in tk_counters_chk
    * - 26
      - The rate memory's write enable and write address were plain flops. A write lost at a visit left an old sweep parity, the next visit found every word uncorrectable and restarted the window, and a stuck readout was masked about 4,000 sweeps late with HM_STATUS reading 0 and no fault, log entry or count. A wrong address spoiled two readouts.
      - High

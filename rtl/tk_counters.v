@@ -178,16 +178,22 @@ module tk_counters #(
       .mismatch_o(mismatch[MM_SMALL+2])
   );
 
-  // Count cycles with any disagreeing triplet, one cycle later to keep the OR tree off the adder
-  reg mismatch_seen_reg;
+  // Count cycles with any disagreeing triplet, one cycle later to keep the OR tree off the adder.
+  // The flag is a triplet whose own disagreement joins the next flag, so an upset of one copy
+  // counts once in TMR_MISMATCH as in UPSET_COUNT, and never hides a real disagreement.
+  wire mismatch_seen_reg;
+  wire seen_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mismatch_seen_reg <= 1'b0;
-    end else begin
-      mismatch_seen_reg <= |mismatch;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_mismatch_seen (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ((|mismatch) || seen_mismatch),
+      .q_o       (mismatch_seen_reg),
+      .mismatch_o(seen_mismatch)
+  );
 
   tk_counters_count #(
       .WIDTH(CNT_W)
@@ -279,6 +285,6 @@ module tk_counters #(
 
   wire unused_mission = ^mission_time_i[31:`TK_TAG_SEC_W];
 
-  assign tmr_mismatch_o = (|mismatch) | beat_mismatch;
+  assign tmr_mismatch_o = (|mismatch) | beat_mismatch | seen_mismatch;
 
 endmodule

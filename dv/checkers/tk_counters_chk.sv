@@ -16,7 +16,9 @@ module tk_counters_chk (
     input [`TK_CLASS_W-1:0] decide_class_i,
     input [`TK_CYCLE_CNT_W-1:0] snap_elapsed_o,
     input [`TK_CYCLE_CNT_W-1:0] snap_live_o,
-    input [`TK_CYCLE_CNT_W-1:0] snap_dead_o
+    input [`TK_CYCLE_CNT_W-1:0] snap_dead_o,
+    input [`TK_CNT_W-1:0] tmr_mismatch_count_o,
+    input counted_mismatch
 );
 
   // Live plus dead equals elapsed in every cycle, and in every snapshot
@@ -36,6 +38,22 @@ module tk_counters_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       flywheel_o |-> {1'b0, time_tag_o[`TK_TAG_CYC_W-1:0]} < {1'b0, cfg_time_nominal_i});
 
+  // Count every cycle with a counter triplet or the counted flag in disagreement, two cycles later
+  reg [1:0] run_age;
+  reg [`TK_CNT_W-1:0] count_before;
+  reg [1:0] counted_history;
+
+  always @(posedge clk) begin
+    if (!rst_n) run_age <= 2'd0;
+    else if (run_age != 2'd3) run_age <= run_age + 2'd1;
+    count_before <= tmr_mismatch_count_o;
+    counted_history <= {counted_history[0], counted_mismatch};
+  end
+
+  a_mismatch_count :
+  assert property (@(posedge clk) disable iff (!rst_n || run_age != 2'd3)
+      tmr_mismatch_count_o == count_before + {{(`TK_CNT_W - 1) {1'b0}}, counted_history[1]});
+
 endmodule
 
 bind tk_counters tk_counters_chk u_tk_counters_chk (
@@ -52,5 +70,7 @@ bind tk_counters tk_counters_chk u_tk_counters_chk (
     .decide_class_i      (decide_class_i),
     .snap_elapsed_o      (snap_elapsed_o),
     .snap_live_o         (snap_live_o),
-    .snap_dead_o         (snap_dead_o)
+    .snap_dead_o         (snap_dead_o),
+    .tmr_mismatch_count_o(tmr_mismatch_count_o),
+    .counted_mismatch    ((|mismatch) || seen_mismatch)
 );

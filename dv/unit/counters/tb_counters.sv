@@ -44,10 +44,7 @@ module tb_counters;
   wire [15:0] pps_step_count;
   wire [31:0] tmr_mismatch_count;
   wire heartbeat;
-  // Corrected upsets are counted at the top level
-  /* verilator lint_off UNUSEDSIGNAL */
   wire tmr_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always #5 clk = ~clk;
 
@@ -123,6 +120,11 @@ module tb_counters;
   bit upset_h[MAX_CYCLES];
   int last_decide = -10;
   int upsets = 0;
+
+  // Upsets of the flag that TMR_MISMATCH counts, alone and in the cycle after a real one
+  bit seen_next = 1'b0;
+  int seen_set = 0;
+  int seen_cleared = 0;
 
   // Time tag model
   longint unsigned t_cyc, t_sec;
@@ -291,6 +293,26 @@ module tb_counters;
     endcase
   endtask
 
+  // Flip one copy of the flag that TMR_MISMATCH counts
+  task automatic flip_mismatch_seen();
+    int copy;
+    bit old_value;
+    copy = below(3);
+    case (copy)
+      0: old_value = dut.u_mismatch_seen.copy0_reg;
+      1: old_value = dut.u_mismatch_seen.copy1_reg;
+      default: old_value = dut.u_mismatch_seen.copy2_reg;
+    endcase
+    case (copy)
+      0: dut.u_mismatch_seen.copy0_reg = ~old_value;
+      1: dut.u_mismatch_seen.copy1_reg = ~old_value;
+      default: dut.u_mismatch_seen.copy2_reg = ~old_value;
+    endcase
+    if (old_value) seen_cleared++;
+    else seen_set++;
+    upsets++;
+  endtask
+
   // Load every copy of the counters close to their wrap
   task automatic preload_near_wrap();
     longint unsigned e48;
@@ -375,9 +397,28 @@ module tb_counters;
     end
     drive_pps(n);
     pps_h[n] = pps;
-    if (test_name == "counters_upset" && n > 300 && chance(40)) begin
-      inject_upset();
-      upset_h[n] = 1'b1;
+    if (test_name == "counters_upset" && n > 300) begin
+      if (seen_next) begin
+        flip_mismatch_seen();
+        upset_h[n] = 1'b1;
+        seen_next  = 1'b0;
+      end else if (chance(40)) begin
+        int kind;
+        upset_h[n] = 1'b1;
+        kind = below(6);
+        case (kind)
+          0: flip_mismatch_seen();
+          1: begin
+            inject_upset();
+            flip_mismatch_seen();
+          end
+          2: begin
+            inject_upset();
+            seen_next = 1'b1;
+          end
+          default: inject_upset();
+        endcase
+      end
     end
     if (n == 200) preload_near_wrap();
 
@@ -412,6 +453,8 @@ module tb_counters;
     end
 
     // Compare every output with the model values of this cycle
+    if (tmr_mismatch !== upset_h[n])
+      fail($sformatf("tmr_mismatch %b, upset %b", tmr_mismatch, upset_h[n]));
     check(timebase, m_elapsed & 16'hFFFF, "timebase");
     check(dut.u_elapsed.count_o, m_elapsed, "elapsed");
     check(dut.u_live.count_o, m_live, "live");
@@ -563,7 +606,12 @@ module tb_counters;
         fail("a re-acquire case was never reached");
       if (m_early < 3) fail("too few early pulses");
     end
-    if (test_name == "counters_upset" && upsets < 100) fail("too few upsets");
+    if (test_name == "counters_upset") begin
+      $display("mismatch flag copies set alone %0d, cleared after a real upset %0d", seen_set,
+               seen_cleared);
+      if (upsets < 100) fail("too few upsets");
+      if (seen_set < 10 || seen_cleared < 10) fail("too few upsets of the mismatch flag");
+    end
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
