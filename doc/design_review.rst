@@ -145,31 +145,3 @@ reference model and the RTL were fixed together for each finding.
      - High
      - The reset keeps the flags, the staged and active masks, the last counts, the high times and the mask log with its dropped count. The first visit of each readout restarts its count in an incomplete window, which decides neither hot-off nor dead, and keeps the high time while the level stayed high.
      - health_mon (a reset with a stuck-high masked readout and a full log with drops), tb_local_reset_health (no unmask, mask-log entries and dropped count exact)
-
-Upset hardening
----------------
-
-The single-upset protection after hardening (triplets, SEC-DED stores, voted
-synchronizers, UPSET_COUNT and local resets) was reviewed by a reviewer who
-had only the requirements and the block's documents, with the RTL open only to
-confirm a case. Each finding was confirmed in the RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 40 8 30 18
-
-   * - #
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - 25
-     - TMR_MISMATCH counted through one plain flop. An upset set it with no disagreement, so the count was one high, or cleared it in the cycle after a real disagreement, which was then never counted, and TMR_MISMATCH and UPSET_COUNT disagreed.
-     - Medium
-     - The flop is a triplet whose own disagreement joins the counted group, so an upset of one copy counts once in both registers.
-     - counters_upset (1,578 copy upsets of the flag alone or in the cycle of a real disagreement and 881 in the cycle after one, TMR_MISMATCH and the unit's mismatch output against the model in every cycle), the a_mismatch_count assertion in tk_counters_chk
-   * - 26
-     - The rate memory's write enable and write address were plain flops. A write lost at a visit left an old sweep parity, the next visit found every word uncorrectable and restarted the window, and a stuck readout was masked about 4,000 sweeps late with HM_STATUS reading 0 and no fault, log entry or count. A wrong address spoiled two readouts.
-     - High
-     - The write enable, the write address and the bypass flag of the wrapper are triplets, as the weight bank's port registers are, and their disagreement counts in UPSET_COUNT of HEALTH.
-     - health_mon (a copy of the enable, an address bit or the bypass flag upset at each visit of a readout from its stuck-high onset to its mask, and a bypass copy upset after the memory read of 24 HM_STATUS accesses, masks and reads against the model), leaf_ram_1r1w (copy upsets in random traffic)
