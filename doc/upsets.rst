@@ -73,9 +73,9 @@ COUNT   Mismatch flag counted in TMR_MISMATCH        ``u_counters.u_mismatch_see
 
 The rate memory keeps its write data and bypass data in plain registers,
 because both hold code words, and a flipped bit is corrected where the word is
-read. The macro output still goes to a register before any logic, and the vote
-of the bypass flag selects the read word ahead of the macro's clock-to-output
-time. A write that is lost or misplaced by upsets in two copies of one triplet
+read. The macro output still passes only the bypass select before its
+register, and the vote of the bypass flag settles well ahead of the macro's
+clock-to-output time. A write that is lost or misplaced by upsets in two copies of one triplet
 is outside the bar. The record's stored readout index and sweep parity then
 still mark the record uncorrectable or stale at its next visit.
 
