@@ -489,7 +489,8 @@ t0 + L.
 
 The queue entries, the register that writes them and the register that holds
 the head word are SEC-DED code words, and a single-bit error in one of them is
-corrected as the entry is read. The queue pointers and level, the copies of the
+corrected as the entry is read. An entry that leaves the queue with a corrected
+single-bit error counts one in FLIGHT_ECC_COUNT. The queue pointers and level, the copies of the
 time base and of the head t0, the flag that takes the head out of the queue,
 every decision stage with its uncorrectable flag, the record of tick outputs,
 the deadtime control, and the decision, engine and accepted-event outputs are
@@ -588,8 +589,9 @@ handshake.
 
 Words 1 to 6 of a queued message are stored as SEC-DED code words of 32 data
 bits each, and every word is decoded as it is loaded into the output register.
-A single-bit error is corrected, so the word is sent as accepted, and it is not
-counted. The stored word keeps its error until the slot takes a new message.
+A single-bit error is corrected, so the word is sent as accepted, and it counts
+one in QUEUE_ECC_COUNT. The stored word keeps its error until the slot takes a
+new message, so a message resent with RETRY counts it again.
 A word that is uncorrectable when it is loaded is sent with the bits that the
 decoder returns, and QUEUE_UNCORR (CONFIG bit 31) is set in that message. A message
 resent with RETRY is decoded again. The CRC word covers the words as sent, the
@@ -937,8 +939,8 @@ Each readout has three words in the rate memory, each SEC-DED protected: the
 window count with its incomplete mark, the last count, and the high time. The
 codes of the count and the last count also cover the readout's index, which
 they do not store. The high-time word stores the index and the parity of the
-sweep that wrote it under its own code. A visit corrects a single-bit error and
-writes the word back corrected. A word whose decoded index differs from the
+sweep that wrote it under its own code. A visit corrects a single-bit error,
+writes the word back corrected and counts it in RATE_ECC_COUNT. A word whose decoded index differs from the
 visited readout was written to the wrong address and counts as uncorrectable,
 and a high-time word that holds another readout's index makes all three words
 of the record uncorrectable. A record whose sweep parity is not that of the previous sweep
@@ -1201,22 +1203,27 @@ Offset   Name              Acc   Content
 Fault log and mask log
 ~~~~~~~~~~~~~~~~~~~~~~
 
-=======  ================  ====  ========================================================
-Offset   Name              Acc   Content
-=======  ================  ====  ========================================================
-0x0500   FAULT_STATUS      RO    [5:0] entries held, [31:16] dropped faults
-0x0504   FAULT_HEAD        RO    Oldest entry: [3:0] unit, [11:8] cause, [30] uncorrectable, [31] valid
-0x0508   FAULT_TIME_LO     RO    Oldest entry time tag [31:0]
-0x050C   FAULT_TIME_HI     RO    Oldest entry time tag [47:32]
-0x0510   FAULT_POP         WO    Any write removes the oldest entry
-0x0514   WD_RESETS         RO    [15:0] local resets issued
-0x0540   UPSET_COUNT[g]    RO    0x0540 + 4g: [15:0] cycles in which a triplicated register of group g disagreed
-0x0600   MASKLOG_STATUS    RO    [5:0] entries held, [31:16] dropped entries
-0x0604   MASKLOG_HEAD      RO    Oldest entry: [7:0] readout, [8] new staged bit, [9] hot, [10] dead, [11] stuck, [30] uncorrectable, [31] valid
-0x0608   MASKLOG_TIME_LO   RO    Oldest entry time tag [31:0]
-0x060C   MASKLOG_TIME_HI   RO    Oldest entry time tag [47:32]
-0x0610   MASKLOG_POP       WO    Any write removes the oldest entry
-=======  ================  ====  ========================================================
+=======  ===================  ====  ========================================================
+Offset   Name                 Acc   Content
+=======  ===================  ====  ========================================================
+0x0500   FAULT_STATUS         RO    [5:0] entries held, [31:16] dropped faults
+0x0504   FAULT_HEAD           RO    Oldest entry: [3:0] unit, [11:8] cause, [30] uncorrectable, [31] valid
+0x0508   FAULT_TIME_LO        RO    Oldest entry time tag [31:0]
+0x050C   FAULT_TIME_HI        RO    Oldest entry time tag [47:32]
+0x0510   FAULT_POP            WO    Any write removes the oldest entry
+0x0514   WD_RESETS            RO    [15:0] local resets issued
+0x0518   QUEUE_ECC_COUNT      RO    [15:0] corrected message queue words (see Corrected memory errors)
+0x051C   RATE_ECC_COUNT       RO    [15:0] corrected rate memory words
+0x0520   FLIGHT_ECC_COUNT     RO    [15:0] corrected in-flight queue entries
+0x0524   FAULT_ECC_COUNT      RO    [15:0] fault log entries corrected by the walk
+0x0528   MASKLOG_ECC_COUNT    RO    [15:0] mask log entries corrected by the walk
+0x0540   UPSET_COUNT[g]       RO    0x0540 + 4g: [15:0] cycles in which a triplicated register of group g disagreed
+0x0600   MASKLOG_STATUS       RO    [5:0] entries held, [31:16] dropped entries
+0x0604   MASKLOG_HEAD         RO    Oldest entry: [7:0] readout, [8] new staged bit, [9] hot, [10] dead, [11] stuck, [30] uncorrectable, [31] valid
+0x0608   MASKLOG_TIME_LO      RO    Oldest entry time tag [31:0]
+0x060C   MASKLOG_TIME_HI      RO    Oldest entry time tag [47:32]
+0x0610   MASKLOG_POP          WO    Any write removes the oldest entry
+=======  ===================  ====  ========================================================
 
 With the fault log empty, FAULT_HEAD, FAULT_TIME_LO and FAULT_TIME_HI read zero.
 
@@ -1228,7 +1235,7 @@ one. A disagreement in cycle n is counted in the value read from cycle n + 2
 on, and upsets of one group in one cycle count once. The counts are
 triplicated, wrap at 2^16, are kept through local resets and are cleared by
 the global reset. Corrected memory words are counted apart, in CFG_ECC,
-SHADOW_SCRUB and NN_ECC_COUNT.
+SHADOW_SCRUB, NN_ECC_COUNT and the five counts of Corrected memory errors.
 The mask log holds 32 entries and behaves as the fault log, and its head
 registers likewise read zero while it is empty.
 
@@ -1237,8 +1244,76 @@ and its other fields, and the head registers read the decoded entry. An entry
 with a single-bit error reads corrected, with bit 30 of its head register
 clear. An entry with an uncorrectable error reads with bit 30 set, and its
 other fields then hold the stored bits without correction. Neither case raises
-a fault or changes a count, and a pop removes the entry as usual. The log
-pointers and levels are triplicated.
+a fault, and a pop removes the entry as usual. The log pointers and levels are
+triplicated.
+
+Each log walks its 32 storage slots and writes corrected entries back, so that
+an entry waiting for the ground is not lost to a second upset. The k-th entry
+written into a log since the global reset (k = 0, 1, ...) is stored in slot
+k mod 32. In every cycle n the walk reads slot n mod 32, where n counts from 0
+in the first cycle after the global reset (ELAPSED = 0). The corrected word is
+written back at the end of cycle n + 1 when all of these hold:
+
+- the slot holds an entry of the log at the start of cycle n
+- the stored word has a single-bit error
+- no entry is written into the log in cycle n or in cycle n + 1
+
+Each write-back counts one in FAULT_ECC_COUNT or MASKLOG_ECC_COUNT. An entry
+written in cycle n or n + 1 takes the storage, and the walk then drops its
+write-back and counts nothing, so the slot is checked again 32 cycles later. A
+pop in cycle n or n + 1 stops neither the write-back nor its count, and a
+popped slot then holds the corrected word until a later entry is written into
+it. An uncorrectable entry is neither written back nor counted. While no entry
+is written, every held entry is therefore checked once every 32 cycles. A push
+that finds the log full and is dropped writes nothing, so it does not stop the
+walk. The walk runs through local resets and is restarted only by the global
+reset.
+
+Corrected memory errors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The five registers below count the single-bit errors corrected in the SEC-DED
+stores that are not counted elsewhere. With CFG_ECC, SHADOW_SCRUB and
+NN_ECC_COUNT they give you the upset rate of every protected memory.
+
+=======  ==================  ====  ======================================  =====
+Offset   Name                Acc   Content                                 Reset
+=======  ==================  ====  ======================================  =====
+0x0518   QUEUE_ECC_COUNT     RO    [15:0] corrected message queue words    0
+0x051C   RATE_ECC_COUNT      RO    [15:0] corrected rate memory words      0
+0x0520   FLIGHT_ECC_COUNT    RO    [15:0] corrected in-flight entries      0
+0x0524   FAULT_ECC_COUNT     RO    [15:0] fault log write-backs            0
+0x0528   MASKLOG_ECC_COUNT   RO    [15:0] mask log write-backs             0
+=======  ==================  ====  ======================================  =====
+
+Each count is triplicated and wraps at 2^16. Bits [31:16] read zero. Reading a
+count does not clear it, and a write to one completes with PSLVERR as for any
+read-only register. The counts are cleared by the global reset and are kept
+through every local reset, including that of the unit that holds the store. A
+correction raises no fault and writes no log entry, and an uncorrectable word
+is never counted here.
+
+A correction in cycle c is counted in the value read from cycle c + 2 on, so a
+read whose access cycle is c + 1 or earlier returns the value without it.
+Corrections of one store in one cycle each count one. Only the rate memory can
+have more than one, up to the three words of a visit. Cycle c is given below.
+
+==================  ==============================================================  ===================================
+Count               A correction is                                                 Cycle c
+==================  ==============================================================  ===================================
+QUEUE_ECC_COUNT     a word 1 to 6 of a message that decodes with a single-bit       the cycle before the word is first
+                    error as it is loaded into the output register. Each load       on TDATA
+                    counts, so a message resent with RETRY counts its words again
+RATE_ECC_COUNT      a word of the visited record that decodes with a single-bit     the visit cycle v
+                    error and is used by the visit. Words that count as
+                    uncorrectable (a wrong index, another readout's record, a
+                    stale record) and the words ignored by the first visits after
+                    the global reset do not count, nor do HM_STATUS reads
+FLIGHT_ECC_COUNT    an entry that leaves the queue with a single-bit error. An      t0 + L - 4
+                    entry counts once, however long it waits at the head
+FAULT_ECC_COUNT     a write-back of the fault log walk                              n + 1, the write-back cycle
+MASKLOG_ECC_COUNT   a write-back of the mask log walk                               n + 1, the write-back cycle
+==================  ==============================================================  ===================================
 
 Neural weights
 ~~~~~~~~~~~~~~
@@ -1447,6 +1522,9 @@ Mask staged during a sequence                   Applied by the next sequence unl
 Counter read in a cycle that updates it         Returns the value before the update
 Fault push and pop in one cycle                 Both take effect; a full log accepts the push
 Mask log push and pop in one cycle              As the fault log
+Log entry write and walk write-back, one cycle  The entry is written. The write-back is dropped and not counted, and the slot is checked again at its next visit
+Log pop and walk write-back in one cycle        Order free. Both take effect and the write-back is counted
+Correction count read at c + 1                  Returns the value without the correction of cycle c
 Host weight write and scrub of one row          The host write is kept, the write-back is dropped
 Host shadow write during a scrub of the word    From the scrub read r to the write-back w, the host write is kept and the write-back dropped. The word is judged again at its next visit
 Host shadow read before a scrub write-back      Returns the corrected word and counts in CFG_ECC. The write-back still follows
