@@ -58,15 +58,16 @@ module tk_cfg_regs #(
     input [N_TOWERS*`TK_LINK_CNT_W-1:0] link_lock_losses_i,
 
     // Fault log
-    input                                    fault_valid_i,
-    input [                  `TK_UNIT_W-1:0] fault_unit_i,
-    input [                 `TK_CAUSE_W-1:0] fault_cause_i,
-    input [                   `TK_TAG_W-1:0] fault_time_i,
-    input [                             5:0] fault_level_i,
-    input [             `TK_SMALL_CNT_W-1:0] fault_overflow_i,
-    input [             `TK_SMALL_CNT_W-1:0] wd_reset_count_i,
-    input                                    fault_uncorr_i,
-    input [`TK_N_GROUPS*`TK_UPSET_CNT_W-1:0] upset_count_i,
+    input                                        fault_valid_i,
+    input [                      `TK_UNIT_W-1:0] fault_unit_i,
+    input [                     `TK_CAUSE_W-1:0] fault_cause_i,
+    input [                       `TK_TAG_W-1:0] fault_time_i,
+    input [                                 5:0] fault_level_i,
+    input [                 `TK_SMALL_CNT_W-1:0] fault_overflow_i,
+    input [                 `TK_SMALL_CNT_W-1:0] wd_reset_count_i,
+    input                                        fault_uncorr_i,
+    input [    `TK_N_GROUPS*`TK_UPSET_CNT_W-1:0] upset_count_i,
+    input [`TK_N_ECC_STORES*`TK_SMALL_CNT_W-1:0] ecc_counts_i,
 
     // Mask log
     input                       masklog_valid_i,
@@ -162,7 +163,8 @@ module tk_cfg_regs #(
       next_readable = 1'b1;
       case (next_addr)
         `TK_REG_FAULT_STATUS, `TK_REG_FAULT_HEAD, `TK_REG_FAULT_TIME_LO, `TK_REG_FAULT_TIME_HI,
-        `TK_REG_WD_RESETS:
+        `TK_REG_WD_RESETS, `TK_REG_QUEUE_ECC_COUNT, `TK_REG_RATE_ECC_COUNT,
+        `TK_REG_FLIGHT_ECC_COUNT, `TK_REG_FAULT_ECC_COUNT, `TK_REG_MASKLOG_ECC_COUNT:
         ;
         `TK_REG_FAULT_POP: next_writable = 1'b1;
         default: next_readable = next_upset_hit;
@@ -471,6 +473,11 @@ module tk_cfg_regs #(
       `TK_REG_FAULT_TIME_LO: fault_data = fault_valid_i ? fault_time_i[31:0] : 32'd0;
       `TK_REG_FAULT_TIME_HI: fault_data = fault_valid_i ? {16'd0, fault_time_i[47:32]} : 32'd0;
       `TK_REG_WD_RESETS: fault_data = {16'd0, wd_reset_count_i};
+      `TK_REG_QUEUE_ECC_COUNT: fault_data = {16'd0, ecc_counts_i[0*16+:16]};
+      `TK_REG_RATE_ECC_COUNT: fault_data = {16'd0, ecc_counts_i[1*16+:16]};
+      `TK_REG_FLIGHT_ECC_COUNT: fault_data = {16'd0, ecc_counts_i[2*16+:16]};
+      `TK_REG_FAULT_ECC_COUNT: fault_data = {16'd0, ecc_counts_i[3*16+:16]};
+      `TK_REG_MASKLOG_ECC_COUNT: fault_data = {16'd0, ecc_counts_i[4*16+:16]};
       default: fault_data = {16'd0, upset_data};
     endcase
   end

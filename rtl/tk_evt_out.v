@@ -27,6 +27,7 @@ module tk_evt_out #(
     output [31:0] m_axis_tdata,
     output m_axis_tlast,
 
+    output queue_corrected_o,
     output heartbeat_o,
     output tmr_mismatch_o
 );
@@ -368,14 +369,14 @@ module tk_evt_out #(
       .mismatch_o(beat_mismatch)
   );
 
-  assign heartbeat_o   = beat;
+  assign heartbeat_o = beat;
 
   assign m_axis_tvalid = out_valid;
-  assign m_axis_tdata  = out_data_reg;
-  assign m_axis_tlast  = out_last;
+  assign m_axis_tdata = out_data_reg;
+  assign m_axis_tlast = out_last;
 
-  // Queue corrections are not counted
-  wire unused_single = head_single;
+  // Count a corrected word at each load, so a resent word counts again
+  assign queue_corrected_o = load_word && head_single;
 
   assign tmr_mismatch_o = queue_mismatch | progress_mismatch | index_mismatch | beat_mismatch |
       uncorr_mismatch | data_mismatch | crc_mismatch;

@@ -35,6 +35,7 @@ module tk_fault_mgr (
     output [`TK_SMALL_CNT_W-1:0] fault_overflow_o,
     output [`TK_SMALL_CNT_W-1:0] reset_count_o,
     output fault_uncorr_o,
+    output fault_scrubbed_o,
     output fault_irq_o,
     output tmr_mismatch_o
 );
@@ -299,18 +300,19 @@ module tk_fault_mgr (
       .WIDTH(ENTRY_W),
       .DEPTH(DEPTH)
   ) u_log (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .push_i         (serve),
-      .push_data_i    ({time_tag_i, serve_cause, serve_unit}),
-      .full_o         (log_full),
-      .pop_i          (log_pop),
-      .pop_data_o     (log_head),
-      .pop_corrected_o(log_corrected),
-      .pop_uncorr_o   (log_uncorr),
-      .empty_o        (log_empty),
-      .level_o        (log_level),
-      .mismatch_o     (log_mismatch)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push_i           (serve),
+      .push_data_i      ({time_tag_i, serve_cause, serve_unit}),
+      .full_o           (log_full),
+      .pop_i            (log_pop),
+      .pop_data_o       (log_head),
+      .pop_corrected_o  (log_corrected),
+      .pop_uncorr_o     (log_uncorr),
+      .empty_o          (log_empty),
+      .level_o          (log_level),
+      .scrub_corrected_o(fault_scrubbed_o),
+      .mismatch_o       (log_mismatch)
   );
 
   // Count the timeouts of this cycle
@@ -509,7 +511,7 @@ module tk_fault_mgr (
   assign fault_irq_o = irq_enable_i && !log_empty;
 
   // Flag every triplet disagreement a cycle later, the flag's own copies included.
-  // Log entries are coded words, which the specification counts nowhere.
+  // Log entries are coded words, whose corrections are counted apart.
   wire flag_mismatch;
   wire mismatch_any = |watch_mismatch || |state_mismatch || up_mismatch || timer_mismatch ||
       log_mismatch || flag_mismatch;

@@ -18,6 +18,7 @@ module tk_health_log #(
     output [5:0] level_o,
     output [`TK_SMALL_CNT_W-1:0] overflow_o,
     output uncorr_o,
+    output scrubbed_o,
     output mismatch_o
 );
 
@@ -59,18 +60,19 @@ module tk_health_log #(
       .WIDTH(LOG_W),
       .DEPTH(LOG_DEPTH)
   ) u_log (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .push_i         (log_push_reg),
-      .push_data_i    (log_entry_reg),
-      .full_o         (log_full),
-      .pop_i          (log_pop),
-      .pop_data_o     (head_o),
-      .pop_corrected_o(log_corrected),
-      .pop_uncorr_o   (log_uncorr),
-      .empty_o        (log_empty),
-      .level_o        (log_level),
-      .mismatch_o     (fifo_mismatch)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push_i           (log_push_reg),
+      .push_data_i      (log_entry_reg),
+      .full_o           (log_full),
+      .pop_i            (log_pop),
+      .pop_data_o       (head_o),
+      .pop_corrected_o  (log_corrected),
+      .pop_uncorr_o     (log_uncorr),
+      .empty_o          (log_empty),
+      .level_o          (log_level),
+      .scrub_corrected_o(scrubbed_o),
+      .mismatch_o       (fifo_mismatch)
   );
 
   // Count dropped entries, saturating. The count plus one is held in a triplet of its own,

@@ -47,6 +47,8 @@ module tk_health_mon #(
     output [5:0] masklog_level_o,
     output [`TK_SMALL_CNT_W-1:0] masklog_overflow_o,
     output masklog_uncorr_o,
+    output masklog_scrubbed_o,
+    output [2:0] rate_corrected_o,
 
     output heartbeat_o,
     output tmr_mismatch_o
@@ -253,6 +255,7 @@ module tk_health_mon #(
   wire [RATE_W-1:0] dec_last;
   wire [HIGH_W-1:0] dec_high;
   wire [2:0] dec_double;
+  wire [2:0] dec_single;
   wire dec_stale;
   wire ram_wr_en;
   wire [COUNT_DATA_W-1:0] wr_count;
@@ -271,6 +274,7 @@ module tk_health_mon #(
       .last_o      (dec_last),
       .high_o      (dec_high),
       .double_err_o(dec_double),
+      .single_err_o(dec_single),
       .stale_o     (dec_stale),
       .wr_en_i     (ram_wr_en),
       .wr_addr_i   (class_idx_reg[AW-1:0]),
@@ -280,6 +284,12 @@ module tk_health_mon #(
       .wr_last_i   (wr_last),
       .wr_high_i   (wr_high)
   );
+
+  // Count the words that a visit corrects and uses, as the add stage judges them
+  wire visit_cold = init_visit && !warm;
+  wire visit_stale = dec_stale && !init_visit;
+
+  assign rate_corrected_o = {3{visit_reg && !visit_cold && !visit_stale}} & dec_single & ~dec_double;
 
   // Register read data, triplicated
   wire [RATE_W-1:0] read_data;
@@ -713,6 +723,7 @@ module tk_health_mon #(
       .level_o   (masklog_level_o),
       .overflow_o(masklog_overflow_o),
       .uncorr_o  (masklog_uncorr_o),
+      .scrubbed_o(masklog_scrubbed_o),
       .mismatch_o(log_mismatch)
   );
 

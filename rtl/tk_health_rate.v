@@ -13,6 +13,7 @@ module tk_health_rate #(
     output [23:0] last_o,
     output [15:0] high_o,
     output [2:0] double_err_o,
+    output [2:0] single_err_o,
     output stale_o,
 
     input wr_en_i,
@@ -124,10 +125,7 @@ module tk_health_rate #(
   wire [HIGH_W+INDEX_W-1:0] high_data;
   wire [2:0] code_double;
 
-  // Corrected words need no flag, because the visit writes them back corrected
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [2:0] code_single;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   tk_secded_dec #(
       .DATA_W(COUNT_W + INDEX_W)
@@ -163,6 +161,7 @@ module tk_health_rate #(
   assign double_err_o[0] = code_double[0] || foreign || (count_data[INDEX_W-1:0] != rd_index_i);
   assign double_err_o[1] = code_double[1] || foreign || (last_data[INDEX_W-1:0] != rd_index_i);
   assign double_err_o[2] = code_double[2] || foreign;
+  assign single_err_o = code_single;
   assign count_o = count_data[INDEX_W+:COUNT_W];
   assign last_o = last_data[INDEX_W+:LAST_W];
   assign high_o = high_data[INDEX_W+:HIGH_W-1];

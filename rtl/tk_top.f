@@ -18,6 +18,7 @@ rtl/tk_counters.v
 rtl/tk_counters_count.v
 rtl/tk_crc32.v
 rtl/tk_crc8.v
+rtl/tk_ecc_count.v
 rtl/tk_evt_out.v
 rtl/tk_fault_mgr.v
 rtl/tk_fault_watch.v

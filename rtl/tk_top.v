@@ -320,6 +320,16 @@ module tk_top #(
   assign heartbeat[`TK_UNIT_LINK] = &link_heartbeat;
   assign unit_mismatch[`TK_UNIT_LINK] = |link_mismatch;
 
+  // Corrected memory errors, by store
+  wire queue_corrected;
+  wire [2:0] rate_corrected;
+  wire flight_corrected;
+  wire fault_scrubbed;
+  wire masklog_scrubbed;
+  wire [`TK_N_ECC_STORES*`TK_SMALL_CNT_W-1:0] ecc_counts;
+  wire fault_mgr_mismatch;
+  wire ecc_count_mismatch;
+
   // Channel health monitor
   wire masklog_uncorr;
 
@@ -361,6 +371,8 @@ module tk_top #(
       .masklog_level_o   (masklog_level),
       .masklog_overflow_o(masklog_overflow),
       .masklog_uncorr_o  (masklog_uncorr),
+      .masklog_scrubbed_o(masklog_scrubbed),
+      .rate_corrected_o  (rate_corrected),
       .heartbeat_o       (heartbeat[`TK_UNIT_HEALTH]),
       .tmr_mismatch_o    (unit_mismatch[`TK_UNIT_HEALTH])
   );
@@ -551,6 +563,7 @@ module tk_top #(
       .cycle_dead_o      (cycle_dead),
       .in_flight_o       (events_in_flight),
       .flight_ecc_fault_o(flight_ecc_fault),
+      .flight_corrected_o(flight_corrected),
       .heartbeat_o       (heartbeat[`TK_UNIT_TRIGGER]),
       .tmr_mismatch_o    (unit_mismatch[`TK_UNIT_TRIGGER])
   );
@@ -619,6 +632,7 @@ module tk_top #(
       .m_axis_tready (m_axis_tready),
       .m_axis_tdata  (m_axis_tdata),
       .m_axis_tlast  (m_axis_tlast),
+      .queue_corrected_o(queue_corrected),
       .heartbeat_o   (heartbeat[`TK_UNIT_EVT_OUT]),
       .tmr_mismatch_o(unit_mismatch[`TK_UNIT_EVT_OUT])
   );
@@ -654,9 +668,29 @@ module tk_top #(
       .fault_overflow_o  (fault_overflow),
       .reset_count_o     (wd_reset_count),
       .fault_uncorr_o    (fault_uncorr),
+      .fault_scrubbed_o  (fault_scrubbed),
       .fault_irq_o       (fault_irq_o),
-      .tmr_mismatch_o    (unit_mismatch[`TK_GROUP_FAULT])
+      .tmr_mismatch_o    (fault_mgr_mismatch)
   );
+
+  // Count corrected memory words, in the fault group with the upset counts
+  tk_ecc_count u_ecc_count (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .queue_i        (queue_corrected),
+      .rate_i         (rate_corrected),
+      .flight_i       (flight_corrected),
+      .fault_i        (fault_scrubbed),
+      .masklog_i      (masklog_scrubbed),
+      .queue_count_o  (ecc_counts[0*`TK_SMALL_CNT_W+:`TK_SMALL_CNT_W]),
+      .rate_count_o   (ecc_counts[1*`TK_SMALL_CNT_W+:`TK_SMALL_CNT_W]),
+      .flight_count_o (ecc_counts[2*`TK_SMALL_CNT_W+:`TK_SMALL_CNT_W]),
+      .fault_count_o  (ecc_counts[3*`TK_SMALL_CNT_W+:`TK_SMALL_CNT_W]),
+      .masklog_count_o(ecc_counts[4*`TK_SMALL_CNT_W+:`TK_SMALL_CNT_W]),
+      .mismatch_o     (ecc_count_mismatch)
+  );
+
+  assign unit_mismatch[`TK_GROUP_FAULT] = fault_mgr_mismatch || ecc_count_mismatch;
 
   // Count corrected upsets by group
   tk_upset_count u_upset_count (
@@ -778,6 +812,7 @@ module tk_top #(
       .wd_reset_count_i      (wd_reset_count),
       .fault_uncorr_i        (fault_uncorr),
       .upset_count_i         (upset_count),
+      .ecc_counts_i          (ecc_counts),
       .fault_pop_o           (fault_pop),
       .masklog_valid_i       (masklog_valid),
       .masklog_readout_i     (masklog_readout),

@@ -51,6 +51,7 @@ module tk_trigger #(
     output cycle_dead_o,
     output in_flight_o,
     output flight_ecc_fault_o,
+    output flight_corrected_o,
     output heartbeat_o,
     output tmr_mismatch_o
 );
@@ -469,6 +470,9 @@ module tk_trigger #(
       s2_data_mismatch | deadtime_mismatch | engines_mismatch | flight_fault_mismatch |
       beat_mismatch | flight_ptr_mismatch;
 
+  // Count a corrected entry once, as it leaves the queue
+  assign flight_corrected_o = pop && head_single_err;
+
   // Leave the queue level and the error flags to the bound checker
   wire unused_status = ^{
     evt_t0_i[`TK_TIMEBASE_W-1:T0_W],
@@ -479,7 +483,6 @@ module tk_trigger #(
     tick_span[TICK_IDX_W-1:SPAN_W],
     flight_full,
     flight_level,
-    head_single_err,
     flight_single_err,
     flight_entry[SUM_W-1:0]
   };

@@ -59,6 +59,7 @@ module tb_cfg;
   reg [47:0] fault_time, masklog_time;
   reg [5:0] fault_level, masklog_level;
   reg [15:0] fault_overflow, wd_resets, masklog_overflow;
+  reg [`TK_N_ECC_STORES*16-1:0] ecc_counts;
   reg masklog_valid, masklog_new;
   reg [7:0] masklog_readout;
   reg [2:0] masklog_cause;
@@ -221,6 +222,7 @@ module tb_cfg;
       .fault_overflow_i      (fault_overflow),
       .wd_reset_count_i      (wd_resets),
       .upset_count_i         ('0),
+      .ecc_counts_i          (ecc_counts),
       .fault_uncorr_i        (1'b0),
       .masklog_uncorr_i      (1'b0),
       .fault_pop_o           (fault_pop),
@@ -685,6 +687,7 @@ module tb_cfg;
     {fault_valid, fault_unit, fault_cause, fault_level, fault_overflow} = rand32();
     fault_time = {rand32(), rand32()};
     {wd_resets, masklog_overflow} = rand32();
+    ecc_counts = 80'({rand32(), rand32(), rand32()});
     {masklog_valid, masklog_new, masklog_readout, masklog_cause, masklog_level} = rand32();
     masklog_time = {rand32(), rand32()};
     for (int k = 0; k < N_RO; k += 32) begin

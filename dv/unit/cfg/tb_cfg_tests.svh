@@ -165,6 +165,11 @@ task automatic test_regs();
   rd_check(`TK_REG_FAULT_TIME_LO, fault_valid ? fault_time[31:0] : 32'd0);
   rd_check(`TK_REG_FAULT_TIME_HI, fault_valid ? {16'd0, fault_time[47:32]} : 32'd0);
   rd_check(`TK_REG_WD_RESETS, {16'd0, wd_resets});
+  rd_check(`TK_REG_QUEUE_ECC_COUNT, {16'd0, ecc_counts[0+:16]});
+  rd_check(`TK_REG_RATE_ECC_COUNT, {16'd0, ecc_counts[16+:16]});
+  rd_check(`TK_REG_FLIGHT_ECC_COUNT, {16'd0, ecc_counts[32+:16]});
+  rd_check(`TK_REG_FAULT_ECC_COUNT, {16'd0, ecc_counts[48+:16]});
+  rd_check(`TK_REG_MASKLOG_ECC_COUNT, {16'd0, ecc_counts[64+:16]});
   rd_check(`TK_REG_MASKLOG_STATUS, {masklog_overflow, 10'd0, masklog_level});
   rd_check(`TK_REG_MASKLOG_HEAD, masklog_valid ?
            {1'b1, 19'd0, masklog_cause, masklog_new, masklog_readout} : 32'd0);
@@ -236,7 +241,7 @@ task automatic test_errors();
       16'h02C0,
       16'h0300,
       16'h03FC,
-      16'h0518,
+      16'h052C,
       16'h05FC,
       16'h0614,
       16'h0724,
@@ -270,6 +275,8 @@ task automatic test_errors();
       16'h04FC,
       `TK_REG_FAULT_HEAD,
       `TK_REG_WD_RESETS,
+      `TK_REG_QUEUE_ECC_COUNT,
+      `TK_REG_MASKLOG_ECC_COUNT,
       `TK_REG_MASKLOG_HEAD,
       `TK_REG_NN_RDATA_LO,
       `TK_REG_NN_WSTATUS,

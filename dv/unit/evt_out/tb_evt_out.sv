@@ -36,6 +36,7 @@ module tb_evt_out;
   wire [31:0] tdata;
   wire tlast;
   wire heartbeat;
+  wire queue_corrected;
   wire tmr_mismatch;
 
   always #5 clk = ~clk;
@@ -61,6 +62,7 @@ module tb_evt_out;
       .m_axis_tready (tready),
       .m_axis_tdata  (tdata),
       .m_axis_tlast  (tlast),
+      .queue_corrected_o(queue_corrected),
       .heartbeat_o   (heartbeat),
       .tmr_mismatch_o(tmr_mismatch)
   );
@@ -148,6 +150,12 @@ module tb_evt_out;
   int double_flips = 0;
   int uncorr_messages = 0;
 
+  // Corrected loads: flips of each stored word, those of the last cycle, and the pulses
+  int word_flips[4][6];
+  bit single_before[4][6];
+  bit corrected_prev = 1'b0;
+  int corrected_loads = 0;
+
   function automatic void fail(input string msg);
     errors++;
     if (errors < 20) $display("[%0d] ERROR %s", cycle, msg);
@@ -224,6 +232,7 @@ module tb_evt_out;
     if (b1 >= 0) record[(w-1)*CODE_W+b1] = ~record[(w-1)*CODE_W+b1];
     dut.slot_reg[slot] = record;
     dirty[slot][w-1] = 1'b1;
+    word_flips[slot][w-1] += (b1 >= 0) ? 2 : 1;
   endtask
 
   // One upset: a triplet copy, one bit of a clean stored word, or two bits of a clean word of a
@@ -319,6 +328,8 @@ module tb_evt_out;
     if (local_rst) last_beat = n;
     if (lrst_left) lrst_left--;
 
+    // A word shown in this cycle was decoded in the last one, after its upsets and before these
+    for (int s = 0; s < 4; s++) for (int k = 0; k < 6; k++) single_before[s][k] = word_flips[s][k] == 1;
     if (upset_permille != 0 && chance(upset_permille)) upset();
 
     // Ready policy: random, with long stretches held low
@@ -357,6 +368,7 @@ module tb_evt_out;
     if (tmr_mismatch) mismatch_cycles++;
     if (dut.enqueue) begin
       for (int k = 0; k < 6; k++) dirty[dut.wr_ptr][k] = 1'b0;
+      for (int k = 0; k < 6; k++) word_flips[dut.wr_ptr][k] = 0;
     end
 
     // Output stability until the handshake
@@ -373,6 +385,20 @@ module tb_evt_out;
         cut_expected = 1'b1;
         cut_words = words_sent;
       end
+    end
+
+    // Count a stored word with one flip each time it enters the output register
+    begin
+      int position;
+      bit expect_pulse;
+      position = received.size();
+      expect_pulse = tvalid && !prev_valid && !(cut_expected && position == cut_words) &&
+          position >= 1 && position <= 6 && single_before[messages%4][position-1];
+      if (corrected_prev !== expect_pulse)
+        fail($sformatf("corrected load %b, model %b (message %0d word %0d)", corrected_prev,
+                       expect_pulse, messages, position));
+      if (expect_pulse) corrected_loads++;
+      corrected_prev = queue_corrected;
     end
 
     // Receive
@@ -498,6 +524,8 @@ module tb_evt_out;
         fail($sformatf("%0d mismatch cycles for %0d triplet flips", mismatch_cycles, triplet_flips));
       if (single_flips < 100 || double_flips < 10 || uncorr_messages != double_flips)
         fail("too few stored word upsets, or a double-bit error without its flag");
+      $display("[%0d] corrected word loads %0d, each matched by its pulse", cycle, corrected_loads);
+      if (corrected_loads < 50) fail("too few corrected word loads");
     end else if (mismatch_cycles != 0) begin
       fail($sformatf("%0d mismatch cycles without an upset", mismatch_cycles));
     end

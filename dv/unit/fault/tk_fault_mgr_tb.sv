@@ -44,6 +44,7 @@ module tk_fault_mgr_tb;
   wire [15:0] reset_count;
   wire fault_irq;
   wire fault_uncorr;
+  wire fault_scrubbed;
   wire tmr_mismatch;
 
   tk_fault_mgr u_dut (
@@ -74,6 +75,7 @@ module tk_fault_mgr_tb;
       .fault_overflow_o(fault_overflow),
       .reset_count_o   (reset_count),
       .fault_uncorr_o  (fault_uncorr),
+      .fault_scrubbed_o(fault_scrubbed),
       .fault_irq_o     (fault_irq),
       .tmr_mismatch_o  (tmr_mismatch)
   );
@@ -88,7 +90,6 @@ module tk_fault_mgr_tb;
     int unit;
     int cause;
     longint tag;
-    bit bad;
   } entry_t;
 
   int m_mode[NU];
@@ -101,6 +102,18 @@ module tk_fault_mgr_tb;
   int m_drops;
   bit m_request;
   entry_t m_log[$];
+
+  // Storage slots and the walk: flips held by each slot, and what the walk read last cycle
+  int m_rd;
+  int m_wr;
+  int m_flips[DEPTH];
+  bit w_held;
+  bit w_single;
+  bit w_pushed;
+  int w_slot;
+  int m_scrubs;
+  int scrubs_seen;
+  bit scrub_sample;
 
   longint cycle;
   longint total_cycles;
@@ -142,13 +155,19 @@ module tk_fault_mgr_tb;
     m_drops = 0;
     m_request = 0;
     m_log.delete();
+    m_rd = 0;
+    m_wr = 0;
+    for (int k = 0; k < DEPTH; k++) m_flips[k] = 0;
+    w_held = 0;
+    w_single = 0;
+    w_pushed = 0;
+    w_slot = 0;
   endtask
 
   // Source to unit and cause, in the logging order
   function automatic entry_t source_entry(int s);
     entry_t e;
     e.tag = longint'(time_tag);
-    e.bad = 0;
     if (s < NU) begin
       e.unit  = s;
       e.cause = 1;
@@ -182,6 +201,8 @@ module tk_fault_mgr_tb;
     int grant;
     int sum;
     bit hit;
+    bit pushed;
+    bit scrub;
     if (!rst_n) begin
       model_reset();
       return;
@@ -229,10 +250,31 @@ module tk_fault_mgr_tb;
     // Log one pending fault per cycle
     grant = -1;
     for (int s = N_SRC - 1; s >= 0; s--) if (m_pending[s]) grant = s;
-    if (pop && m_log.size() > 0) void'(m_log.pop_front());
+    pushed = grant >= 0 && (m_log.size() < DEPTH || (pop && m_log.size() > 0));
+
+    // Walk: write back the slot read last cycle, then read slot cycle mod DEPTH
+    scrub = w_held && w_single && !w_pushed && !pushed;
+    if (scrub_sample !== scrub)
+      fail($sformatf("log write-back %b, model %b (slot %0d)", scrub_sample, scrub, w_slot));
+    if (scrub) begin
+      m_flips[w_slot] = 0;
+      m_scrubs++;
+    end
+    w_slot = int'(cycle % DEPTH);
+    w_held = ((w_slot - m_rd + DEPTH) % DEPTH) < m_log.size();
+    w_single = m_flips[w_slot] == 1;
+    w_pushed = pushed;
+
+    if (pop && m_log.size() > 0) begin
+      void'(m_log.pop_front());
+      m_rd = (m_rd + 1) % DEPTH;
+    end
     if (grant >= 0) begin
-      if (m_log.size() < DEPTH) m_log.push_back(source_entry(grant));
-      else m_drops++;
+      if (pushed) begin
+        m_log.push_back(source_entry(grant));
+        m_flips[m_wr] = 0;
+        m_wr = (m_wr + 1) % DEPTH;
+      end else m_drops++;
       m_pending[grant] = 0;
     end
     for (int s = 0; s < N_SRC; s++) begin
@@ -276,10 +318,10 @@ module tk_fault_mgr_tb;
     if (fault_valid !== (m_log.size() > 0)) fail("fault_valid disagrees with the model");
     if (fault_irq !== (irq_enable && m_log.size() > 0))
       fail($sformatf("fault_irq %b, model %b", fault_irq, irq_enable && m_log.size() > 0));
-    if (m_log.size() > 0 && fault_uncorr !== m_log[0].bad)
-      fail($sformatf("fault_uncorr %b, model %b", fault_uncorr, m_log[0].bad));
+    if (m_log.size() > 0 && fault_uncorr !== (m_flips[m_rd] >= 2))
+      fail($sformatf("fault_uncorr %b, model flips %0d", fault_uncorr, m_flips[m_rd]));
     if (m_log.size() == 0 && fault_uncorr) fail("fault_uncorr with the log empty");
-    if (m_log.size() > 0 && !m_log[0].bad) begin
+    if (m_log.size() > 0 && m_flips[m_rd] < 2) begin
       if (int'(fault_unit) != m_log[0].unit || int'(fault_cause) != m_log[0].cause ||
           fault_time !== 48'(m_log[0].tag))
         fail($sformatf(
@@ -335,6 +377,8 @@ module tk_fault_mgr_tb;
     pop = ($urandom % 1000) < pop_permille;
     #1;
     check_outputs();
+    scrub_sample = fault_scrubbed;
+    if (rst_n && fault_scrubbed) scrubs_seen++;
     if (tmr_mismatch && !mismatch_last) mismatch_edges++;
     mismatch_last = tmr_mismatch;
   endtask
@@ -413,19 +457,25 @@ module tk_fault_mgr_tb;
     while (m_timer != value) step();
   endtask
 
-  // Flip bits of the stored code of log entry k from the head
+  // Flip one or two new bits of the stored code of log entry k from the head
   task automatic flip_entry(int k, int flips);
     int index;
     int b0;
     int b1;
-    index = (int'(u_dut.u_log.rd_ptr) + k) % DEPTH;
+    index = (m_rd + k) % DEPTH;
     b0 = $urandom % $bits(u_dut.u_log.mem[0]);
     b1 = (b0 + 1 + ($urandom % ($bits(u_dut.u_log.mem[0]) - 1))) % $bits(u_dut.u_log.mem[0]);
     u_dut.u_log.mem[index][b0] = ~u_dut.u_log.mem[index][b0];
-    if (flips > 1) begin
-      u_dut.u_log.mem[index][b1] = ~u_dut.u_log.mem[index][b1];
-      m_log[k].bad = 1;
-    end
+    if (flips > 1) u_dut.u_log.mem[index][b1] = ~u_dut.u_log.mem[index][b1];
+    m_flips[index] = m_flips[index] + flips;
+  endtask
+
+  // Flip one given bit of the stored code of log entry k from the head
+  task automatic flip_bit(int k, int position);
+    int index;
+    index = (m_rd + k) % DEPTH;
+    u_dut.u_log.mem[index][position] = ~u_dut.u_log.mem[index][position];
+    m_flips[index] = m_flips[index] + 1;
   endtask
 
   int seed;
@@ -752,6 +802,36 @@ module tk_fault_mgr_tb;
       run(60);
     end
 
+    $display("phase 6f: two upsets in one log entry, more than one walk apart");
+    pop_permille = 0;
+    fault_permille = 20;
+    run(100);
+    fault_permille = 0;
+    run(20);
+    if (m_log.size() < 3) fail($sformatf("only %0d log entries for the walk case", m_log.size()));
+    begin
+      int scrubs_before;
+      scrubs_before = scrubs_seen;
+      flip_bit(1, 2);
+      run(2 * DEPTH + 3);
+      flip_bit(1, 50);
+      run(2 * DEPTH + 3);
+      if (scrubs_seen - scrubs_before != 2)
+        fail($sformatf("%0d write-backs for two spaced upsets, expected 2",
+                       scrubs_seen - scrubs_before));
+      pop_permille = 1000;
+      run(1);
+      pop_permille = 0;
+      run(2);
+      if (fault_uncorr || int'(fault_unit) != m_log[0].unit || int'(fault_cause) != m_log[0].cause ||
+          fault_time !== 48'(m_log[0].tag))
+        fail("the entry hit twice, a walk apart, does not read as logged");
+      else $display("  ok: entry hit twice, %0d cycles apart, reads as logged", 2 * DEPTH + 3);
+      pop_permille = 1000;
+      run(60);
+      pop_permille = 0;
+    end
+
     $display("phase 7: global reset in mid-traffic");
     rst_n = 1'b0;
     run(5);
@@ -761,6 +841,8 @@ module tk_fault_mgr_tb;
 
     $display("checked %0d popped entries, %0d upsets, %0d resets in the last run, %0d cycles",
              entries_checked, upsets_done, reset_count, total_cycles);
+    $display("log walk: %0d write-backs seen, model %0d", scrubs_seen, m_scrubs);
+    if (scrubs_seen != m_scrubs || m_scrubs < 2) fail("log write-backs disagree with the model");
     if (entries_checked < 100) fail("too few log entries checked");
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);

@@ -65,6 +65,8 @@ module tk_health_mon_tb;
   wire [5:0] masklog_level;
   wire [15:0] masklog_overflow;
   wire masklog_uncorr;
+  wire masklog_scrubbed;
+  wire [2:0] rate_corrected;
   wire heartbeat;
   wire tmr_mismatch;
 
@@ -106,6 +108,8 @@ module tk_health_mon_tb;
       .masklog_level_o   (masklog_level),
       .masklog_overflow_o(masklog_overflow),
       .masklog_uncorr_o  (masklog_uncorr),
+      .masklog_scrubbed_o(masklog_scrubbed),
+      .rate_corrected_o  (rate_corrected),
       .heartbeat_o       (heartbeat),
       .tmr_mismatch_o    (tmr_mismatch)
   );
@@ -538,6 +542,12 @@ module tk_health_mon_tb;
     drive_read();
     #1;
     if (heartbeat) beats_seen++;
+    if (rst_n && rate_corrected != 3'b000) begin
+      rate_pulses += $countones(rate_corrected);
+      rate_pulse_cycle = cycle;
+      rate_pulse_bits = rate_corrected;
+    end
+    if (rst_n && masklog_scrubbed) masklog_scrubs++;
     if (!checks_off) begin
       check_outputs();
       check_read();
@@ -686,6 +696,20 @@ module tk_health_mon_tb;
     m_last_bad[r+128] = 1;
     m_high_bad[r+128] = 1;
     upsets_done++;
+  endtask
+
+  // Corrected words and entries seen, and the single flips that each must meet once
+  int rate_pulses = 0;
+  int rate_singles = 0;
+  longint rate_pulse_cycle = -1;
+  bit [2:0] rate_pulse_bits = 3'b000;
+  int masklog_scrubs = 0;
+
+  // Flip one given bit of the stored code of mask-log entry k from the head
+  task automatic upset_log_bit(int k, int position);
+    int index;
+    index = (int'(u_dut.u_masklog.u_log.rd_ptr) + k) % LOG_DEPTH;
+    u_dut.u_masklog.u_log.mem[index][position] = ~u_dut.u_masklog.u_log.mem[index][position];
   endtask
 
   // Flip bits of the stored code of mask-log entry k from the head
@@ -972,11 +996,23 @@ module tk_health_mon_tb;
                        upsets_done - upsets_before));
       else $display("  ok: %0d triplet flips corrected, one mismatch cycle each",
                     upsets_done - upsets_before);
-      // One word at a time, so every flip meets its visit before the next
+      // One word at a time, so every flip meets its visit before the next, which counts it
       cycles_before = mismatch_cycles;
       for (int k = 0; k < 40; k++) begin
-        upset_rate($urandom % N_RO, $urandom % 3, 1);
+        int r;
+        int s;
+        int pulses_before;
+        r = $urandom % N_RO;
+        s = $urandom % 3;
+        pulses_before = rate_pulses;
+        upset_rate(r, s, 1);
+        rate_singles++;
         run(SWEEP);
+        if (rate_pulses - pulses_before != 1 || rate_pulse_bits != 3'(1 << s) ||
+            rate_pulse_cycle % longint'(SWEEP) != longint'(r))
+          fail($sformatf("word %0d of readout %0d: %0d corrections, last bits %b at phase %0d",
+                         s, r, rate_pulses - pulses_before, rate_pulse_bits,
+                         rate_pulse_cycle % longint'(SWEEP)));
       end
       if (mismatch_cycles != cycles_before)
         fail($sformatf("%0d mismatch cycles for corrected rate words", mismatch_cycles - cycles_before));
@@ -1025,6 +1061,38 @@ module tk_health_mon_tb;
       pop_permille = 300;
       run(WINDOW_CYCLES);
     end
+    begin
+      int scrubs_before;
+      int level_before;
+      logic [2*N_RO-1:0] saved_override;
+      pop_permille = 0;
+      read_enable = 0;
+      saved_override = cfg_override;
+      for (int r = 0; r < N_RO; r++) cfg_override[2*r+:2] = 2'd1;
+      run(2 * SWEEP);
+      if (m_log.size() < 3) fail("too few mask-log entries for the walk case");
+      level_before = m_log.size();
+      scrubs_before = masklog_scrubs;
+      upset_log_bit(1, 4);
+      run(2 * LOG_DEPTH + 3);
+      upset_log_bit(1, 33);
+      run(2 * LOG_DEPTH + 3);
+      if (m_log.size() != level_before) fail("the mask log changed during the walk case");
+      if (masklog_scrubs - scrubs_before != 2)
+        fail($sformatf("%0d mask-log write-backs for two spaced upsets, expected 2",
+                       masklog_scrubs - scrubs_before));
+      pop_permille = 1000;
+      run(1);
+      pop_permille = 0;
+      run(3);
+      if (masklog_uncorr) fail("the mask-log entry hit twice, a walk apart, reads uncorrectable");
+      else $display("  ok: mask-log entry hit twice, %0d cycles apart, reads as logged",
+                    2 * LOG_DEPTH + 3);
+      cfg_override = saved_override;
+      read_enable = 1;
+      pop_permille = 300;
+      run(WINDOW_CYCLES);
+    end
 
     $display("phase 8: sweep pointer out of step until the local reset");
     read_enable = 0;
@@ -1066,6 +1134,9 @@ module tk_health_mon_tb;
              log_entries_checked, upsets_done, total_cycles);
     if (reads_checked < 50) fail("too few HM_STATUS reads checked");
     if (log_entries_checked < 50) fail("too few log entries checked");
+    $display("rate words corrected %0d for %0d single flips, mask-log write-backs %0d", rate_pulses,
+             rate_singles, masklog_scrubs);
+    if (rate_pulses != rate_singles) fail("corrected rate words disagree with the single flips");
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
     $finish;

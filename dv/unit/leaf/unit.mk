@@ -31,6 +31,9 @@ LEAF_SECDED_FILES := rtl/tk_secded_enc.v rtl/tk_secded_dec.v $(LEAF_DIR)/tk_secd
 	$(LEAF_DIR)/tk_secded_tb.sv
 LEAF_FIFO_FILES := rtl/tk_fifo.v rtl/tk_tmr_reg.v $(LEAF_DIR)/tk_fifo_lane.sv $(LEAF_DIR)/tk_fifo_tb.sv
 LEAF_FIFO_CHECKERS := dv/checkers/tk_fifo_chk.sv dv/checkers/tk_tmr_reg_chk.sv
+LEAF_LOG_FILES := rtl/tk_log_fifo.v rtl/tk_tmr_reg.v rtl/tk_secded_enc.v rtl/tk_secded_dec.v \
+	$(LEAF_DIR)/tk_log_fifo_lane.sv $(LEAF_DIR)/tk_log_fifo_tb.sv
+LEAF_LOG_CHECKERS := dv/checkers/tk_log_fifo_chk.sv dv/checkers/tk_fifo_chk.sv dv/checkers/tk_tmr_reg_chk.sv
 LEAF_RAM_SP_FILES := rtl/tk_ram_sp.v $(LEAF_MODELS_1P) $(LEAF_DIR)/tk_ram_sp_lane.sv \
 	$(LEAF_DIR)/tk_ram_sp_tb.sv
 LEAF_RAM_SP_CHECKERS := dv/checkers/tk_ram_sp_chk.sv
@@ -41,7 +44,8 @@ LEAF_RAM_1R1W_CHECKERS := dv/checkers/tk_ram_1r1w_chk.sv
 # Last commit with the original SEC-DED mask functions, kept as the reference
 LEAF_SECDED_REF := ac3d9c02604c2bc0dc669ac7a59ffaa16dd73bfc
 
-LEAF_VERILATOR_TESTS := leaf_sync leaf_sync_vote leaf_tmr leaf_secded leaf_fifo leaf_ram_sp leaf_ram_1r1w
+LEAF_VERILATOR_TESTS := leaf_sync leaf_sync_vote leaf_tmr leaf_secded leaf_fifo leaf_log_fifo leaf_ram_sp \
+	leaf_ram_1r1w
 LEAF_ICARUS_TESTS := leaf_sync_iv leaf_sync_vote_iv leaf_tmr_iv leaf_secded_iv leaf_fifo_iv leaf_ram_sp_iv leaf_ram_1r1w_iv
 LEAF_TESTS := $(LEAF_VERILATOR_TESTS) $(LEAF_ICARUS_TESTS) leaf_fifo_chk leaf_tmr_keep leaf_secded_masks
 
@@ -128,6 +132,10 @@ test-leaf_fifo: LEAF_FILES = $(LEAF_FIFO_FILES) $(LEAF_FIFO_CHECKERS)
 test-leaf_fifo_iv: LEAF_NAME = leaf_fifo_iv
 test-leaf_fifo_iv: LEAF_FILES = $(LEAF_FIFO_FILES)
 test-leaf_fifo_iv: LEAF_DEFINES = -DTB_ILLEGAL
+
+test-leaf_log_fifo: LEAF_TOP = tk_log_fifo_tb
+test-leaf_log_fifo: LEAF_NAME = leaf_log_fifo
+test-leaf_log_fifo: LEAF_FILES = $(LEAF_LOG_FILES) $(LEAF_LOG_CHECKERS)
 
 test-leaf_ram_sp test-leaf_ram_sp_iv: LEAF_TOP = tk_ram_sp_tb
 test-leaf_ram_sp: LEAF_NAME = leaf_ram_sp

@@ -47,6 +47,7 @@ module tb_trigger;
   wire cycle_dead;
   wire in_flight;
   wire flight_ecc_fault;
+  wire flight_corrected;
   wire heartbeat;
   wire tmr_mismatch;
 
@@ -92,6 +93,7 @@ module tb_trigger;
       .cycle_dead_o     (cycle_dead),
       .in_flight_o      (in_flight),
       .flight_ecc_fault_o(flight_ecc_fault),
+      .flight_corrected_o(flight_corrected),
       .heartbeat_o      (heartbeat),
       .tmr_mismatch_o   (tmr_mismatch)
   );
@@ -160,6 +162,15 @@ module tb_trigger;
   bit upsets = 1'b0;
   int upset_count = 0;
   int corrected_heads = 0;
+
+  // Corrected entries: slot of each push, flips held by each slot, and the pops to count
+  int push_total = 0;
+  int slot_flips[128];
+  int flips_before[128];
+  int write_slot[int];
+  int pop_slot[int];
+  int head_flip_cycle = -1;
+  int corrected_pops = 0;
   bit disturb = 1'b1;
 
   // Uncorrectable entries: the decision cycle each event is expected at, in
@@ -382,6 +393,9 @@ module tb_trigger;
       summary = 11'(rnd() & rnd()) | 11'(1 << below(8));
       if (!chance(100)) summary[10:8] = 3'b000;
       evt_valid = 1'b1;
+      write_slot[n+1] = push_total % 128;
+      pop_slot[t0+lat-4] = push_total % 128;
+      push_total++;
       evt_t0 = t0[15:0];
       evt_summary = summary;
       if (bad_permille != 0 && chance(bad_permille)) begin
@@ -456,9 +470,15 @@ module tb_trigger;
 
     for (int e = 0; e < N_ENG; e++) presc_pass[e] = presc_count[e] == 0;
 
-    // Upsets from outside, one bit at a time
+    // Upsets from outside, one bit at a time. A head entry is read from the slot as it
+    // stood in the last cycle, and a write at the end of this cycle replaces its flips.
+    flips_before = slot_flips;
     pointer_flip_now = 1'b0;
     if (upsets && n % 97 == 0) inject_upset();
+    if (write_slot.exists(n)) begin
+      slot_flips[write_slot[n]] = 0;
+      write_slot.delete(n);
+    end
     stage_flip_now = stage_upsets && n % 7 == 3;
     if (stage_flip_now) inject_stage_upset();
 
@@ -476,6 +496,19 @@ module tb_trigger;
     #1;
 
     if (dut.head_valid && dut.head_single_err) corrected_heads++;
+
+    // An entry leaving the queue with one flip counts once
+    begin
+      bit expect_corrected;
+      expect_corrected = 1'b0;
+      if (pop_slot.exists(n)) begin
+        expect_corrected = flips_before[pop_slot[n]] + (head_flip_cycle == n ? 1 : 0) == 1;
+        pop_slot.delete(n);
+      end
+      if (flight_corrected !== expect_corrected)
+        fail($sformatf("corrected entry pulse %b, model %b", flight_corrected, expect_corrected));
+      if (expect_corrected) corrected_pops++;
+    end
 
     // Expected outputs of this cycle
     exp_decide = ev_t0.exists(n);
@@ -609,10 +642,12 @@ module tb_trigger;
         last_flip[index] = cycle;
         bitpos = below(26);
         `TB_FLIGHT_MEM[index][bitpos] = ~`TB_FLIGHT_MEM[index][bitpos];
+        slot_flips[index]++;
       end
       1: begin
         bitpos = below(26);
         dut.head_code_reg[bitpos] = ~dut.head_code_reg[bitpos];
+        head_flip_cycle = cycle;
       end
       2: begin
         bitpos = below(7);
@@ -819,6 +854,8 @@ module tb_trigger;
         cycle, decisions, class_seen[0], class_seen[1], class_seen[2], class_seen[3],
         class_seen[4], two_apart, max_in_flight, upset_count, corrected_heads);
     if (upsets && corrected_heads < 10) fail("upsets never reached a head entry");
+    $display("corrected entries counted as they left the queue: %0d", corrected_pops);
+    if (upsets && corrected_pops < 5) fail("too few corrected entries left the queue");
     if (two_apart == 0) fail("no decisions two cycles apart");
     // The class and storm checks belong to the traffic tests
     if (test_name == "trigger_latency" || test_name == "trigger_upset" || test_name == "trigger_random" ||
