@@ -1228,7 +1228,8 @@ Offset   Name                 Acc   Content
 With the fault log empty, FAULT_HEAD, FAULT_TIME_LO and FAULT_TIME_HI read zero.
 
 Group g of UPSET_COUNT is watched unit g for g = 0 to 10, and group 11 is the
-fault manager with its watchdog and the upset counts themselves. An upset in
+fault manager with its watchdog, the upset counts themselves and the counts of
+corrected memory errors. An upset in
 one copy of a triplicated register makes the copies disagree until the vote
 refreshes that copy at the end of the cycle, so each corrected upset counts
 one. A disagreement in cycle n is counted in the value read from cycle n + 2

@@ -16,7 +16,8 @@ Design
 - Local resets of COUNT that come more often than the PPS period keep the time tag from re-acquiring PPS while it flywheels, because each reset clears the spacing measurement.
 - A stopped time base silences TRIGGER as well as COUNT, because the trigger's beat checks that the time base moves.
 - The link receiver's hunt history is not triplicated, so an upset can delay a lock by one frame, with the tower unknown meanwhile.
-- Single-bit errors corrected in the message queue, the rate memory, the in-flight queue and the two logs are not counted in any register. Two upsets in one queued message word before it is sent make that word undefined, and the message carries QUEUE_UNCORR.
+- Two upsets in one queued message word before it is sent make that word undefined, and the message carries QUEUE_UNCORR. The message queue is not scrubbed, because a message waits at most for TREADY.
+- Two upsets in one fault-log or mask-log entry within one walk of its log (32 cycles while no entry is written) make the entry uncorrectable, and it reads with bit 30 of its head register set. This is the residual limit of the logs.
 - The ``busy_i`` and ``pps_i`` synchronizer copies are not refreshed from their vote, so upsets in two copies within two cycles pass. This is outside the single-upset bar.
 - Two upsets in one shadow word within one scrub sweep (1,792 cycles when idle) are uncorrectable and lead to a safe load, and two upsets in one copy-pipeline triplet in one cycle can load a wrong active word that CFG_CRC, taken from the read-back, does not see. These are the residual limits of the shadow set and the copy.
 - A byte slip of a locked link is recovered within 42 cycles of the first frame at the new alignment, because lock must first drop after four discarded frames. The 32-cycle relock bound holds from the first clean frame after the loss.

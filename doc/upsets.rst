@@ -67,6 +67,23 @@ one cycle early or late on its own, and the vote then takes the edge in one of
 those two cycles, as a single synchronizer would. Because such a disagreement
 is legal, the copies report no mismatch and add nothing to UPSET_COUNT.
 
+Corrected words of the stores that have no count of their own elsewhere are
+counted by store in QUEUE_ECC_COUNT, RATE_ECC_COUNT, FLIGHT_ECC_COUNT,
+FAULT_ECC_COUNT and MASKLOG_ECC_COUNT. Their pulse register and counts are
+triplets in the fault group of UPSET_COUNT. A coded register that holds a word
+on its way out of a store (the rate memory read register at a visit, the
+in-flight head register in the cycle its entry leaves, the read register of a
+log walk) is corrected like the stored word, so an upset there counts one in
+that store's count.
+
+The fault log and the mask log are walked one slot per cycle, and a held entry
+with a single-bit error is written back corrected, as the interface
+specification gives in Fault log and mask log. While no entry is written,
+every held entry is checked once every 32 cycles (0.33 us at 96 MHz). A write
+into the log in the read or write-back cycle of a slot postpones that slot by
+one walk. Entries can wait hours for the ground, and this walk keeps their
+single upsets from adding up.
+
 Upsets in two copies of one triplet, or two bits of one SEC-DED word, are
 outside the bar. The specification gives the residual limit of each stored
 set: two upsets in one shadow word within one scrub sweep lead to a safe load,
@@ -74,7 +91,9 @@ two in one weight row within one scrub period mark the row uncorrectable and
 raise WEIGHT_ECC, and two in one copy-pipeline triplet in one cycle can load a
 wrong active word that CFG_CRC, taken from the read-back, does not see. Two
 upsets in one queued message word send that word undefined, with QUEUE_UNCORR
-set in the message.
+set in the message. Two upsets in one log entry within one walk (32 cycles
+while no entry is written) make the entry uncorrectable, and it reads with bit
+30 of its head register set.
 
 How it is tested
 ----------------
@@ -90,3 +109,12 @@ memory arrays, so the unprotected flops above are not upset at the top level.
 The voted synchronizer has a leaf test of its own (``leaf_sync_vote`` and
 ``leaf_sync_vote_iv``) that flips each of its flops in turn and checks the
 voted output every cycle.
+
+The log walk has a leaf test (``leaf_log_fifo``) that runs the log FIFO at the
+sizes of both logs and at four entries against a model of its slots, with
+random pushes, pops and bit flips. It checks every write-back cycle, and two
+upsets in one entry more than one walk apart, which leave the entry reading
+as written. ``fault_mgr`` and ``health_mon`` repeat that case on their own
+logs. The corrected-word pulses of the message queue, the in-flight queue and
+the rate memory are checked against the models of ``evt_out_upset``,
+``trigger_upset`` and ``health_mon``, and the register reads in ``cfg_regs``.
