@@ -41,6 +41,8 @@ Verification
 - The HM_STATUS reads of the upset cases may wait up to 1,024 cycles, a bound the testbench chose because the specification gives none.
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
 - The model refuses a hit in the tick where a spike encoder reset's settle time ends and a window that closes during a trigger reset, because the specification leaves both open. It takes HM_WINDOW and the health thresholds from the cycle after the flush, and ``busy_i`` covers the mask updates after the safe load of ``tb_safe_mode`` for that reason.
+- No top-level case reads QUEUE_ECC_COUNT, RATE_ECC_COUNT, FLIGHT_ECC_COUNT, FAULT_ECC_COUNT or MASKLOG_ECC_COUNT against the model, and the top-level cases were not run on the RTL that adds them and the log walk. The corrected-word pulses are checked cycle by cycle in ``leaf_log_fifo``, ``fault_mgr``, ``evt_out_upset`` and ``trigger_upset``, per visit in ``health_mon``, and the register reads in ``cfg_regs``.
+- The fault and mask log walks meet random pushes, pops and bit flips only in ``leaf_log_fifo``. The ``fault_mgr`` and ``health_mon`` tests flip log entries in directed cases.
 - No top-level case raises CFG_ECC, WEIGHT_ECC or FLIGHT_ECC together with a watchdog fault, so the mixed order of the fault log is tested only in the ``fault_mgr`` unit test, which raises all sources in one cycle.
 - The stuck-state hooks and ``force_cfg`` turn every assertion off for a few cycles around a deposit, because the triplet checkers see three copies change with no load.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
@@ -51,6 +53,7 @@ Implementation
 --------------
 
 - The full-size design misses the clock before placement. ``make synth`` on the RTL of this release (commit fa3d561) gave -0.25 ns at 10.42 ns at the slow corner, at 42 endpoints of the live count of tk_counters, whose increment starts from the deadtime control of the trigger (-5.67 ns in total). The run just before the trigger's due check was cut (commit b8eda3b) met the clock with +0.57 ns, and there the same path had +1.86 ns. Three rounds of RTL fixes were made (the rebuilt tower delay, the fault manager's chunked window timer, the cut paths of the configuration unit, health monitor and trigger), and each round moved the worst path to another unit, because synthesis trades spare time for area and a unit's slack moves by up to 2 ns between runs.
+- ``make synth`` was not run after the log walks (one SEC-DED decoder and encoder per log) and the five corrected-error counts were added, so the area, cell, flip-flop and slack figures do not include them.
 - The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its run of 2,036 cycles took 263 s of processor time on a busy machine, after the faster search of upset targets, and its compile about 20 s. In the CI run of commit 2bede33 it took 483 s of wall time.
 - CI has not been shown to fit in two hours on 2 cores. A ``.ci/run`` of commit d774b84 on 2 cores (``taskset``), on a machine busy with other work, took 461 s for lint, 20 s for elaboration and 424 s for the proofs, and 2,984 s to build the top-level testbench (2,244 s of it C++ compile), and had run no test after 54 minutes, when it was stopped. The unit testbenches of the trigger, coincidence, counters and event output are now built once for all their tests, which takes about 3,500 s of processor time off ``make test``. The top-level cases are bound by their run time, about a third of which goes to the force triggers that the stuck-state hooks put on every triplet copy.
 - tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
