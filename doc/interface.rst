@@ -1310,8 +1310,10 @@ RATE_ECC_COUNT      a word of the visited record that decodes with a single-bit 
                     uncorrectable (a wrong index, another readout's record, a
                     stale record) and the words ignored by the first visits after
                     the global reset do not count, nor do HM_STATUS reads
-FLIGHT_ECC_COUNT    an entry that leaves the queue with a single-bit error. An      t0 + L - 4
-                    entry counts once, however long it waits at the head
+FLIGHT_ECC_COUNT    an entry that leaves the queue with a single-bit error, as it   t0 + L - 4
+                    was stored in the cycle before it leaves. A flip of its
+                    stored word counts whether it came while the entry waited
+                    at the head or behind it, and an entry counts once
 FAULT_ECC_COUNT     a write-back of the fault log walk                              n + 1, the write-back cycle
 MASKLOG_ECC_COUNT   a write-back of the mask log walk                               n + 1, the write-back cycle
 ==================  ==============================================================  ===================================
