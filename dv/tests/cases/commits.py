@@ -3,6 +3,9 @@
 from tkmodel import casekit
 from tkmodel import config as C
 
+# Cycles of the setup bound that a weight row never uses, as in upsets.py
+ROW_SLACK = 96
+
 HM_FAST = [(C.HM_WINDOW, 16), (C.HM_HOT_ON, 20), (C.HM_HOT_OFF, 10), (C.HM_STUCK, 2048)]
 
 
@@ -249,7 +252,7 @@ periodic_chatter.seed = 78
 def flush_phases(stim):
     """Host commits whose flush falls on every phase of the tick, with hits in the ticks being computed at the flush."""
     threshold = casekit.load_weight_set(stim)
-    origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold))
+    origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold), margin=-ROW_SLACK * stim.weight_rows)
     gen = casekit.generator(stim)
     cycle = origin + 200
     for phase in range(16):

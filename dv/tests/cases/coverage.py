@@ -4,6 +4,9 @@ from tkmodel import casekit
 from tkmodel import config as C
 from tkmodel.neural import encode_row
 
+# Cycles of the setup bound that a weight row never uses, as in upsets.py
+ROW_SLACK = 96
+
 
 def busy_upset(stim):
     """Busy raised and never released, with triplet upsets while it is held."""
@@ -33,7 +36,7 @@ def storm_saturate(stim):
     for tile in storm_tiles:
         fields += [(C.TILE + 8 * tile, 0, 4, 1), (C.TILE + 8 * tile, 4, 6, 0)]
         fields += [(C.TILE + 8 * tile, 16, 4, 1), (C.TILE + 8 * tile, 20, 6, 0)]
-    origin = casekit.setup(stim, fields=fields)
+    origin = casekit.setup(stim, fields=fields, margin=-ROW_SLACK * stim.weight_rows)
     gen = casekit.generator(stim)
 
     # Storm for 750 ticks, at most 96 down per tick, past the 32,768 of the limit

@@ -8,6 +8,9 @@ from tkmodel import config as C
 from tkmodel.stim import Stim
 from tkmodel.model import Model
 
+# Cycles of the setup bound that a weight row never uses, as in upsets.py
+ROW_SLACK = 96
+
 
 def _upset_module():
     """The upset groups and helpers of upsets.py."""
@@ -22,13 +25,13 @@ def _upset_module():
 SEGMENT = 5000
 
 
-def upset_run(cycles):
+def upset_run(cycles, slack=0):
     def build(stim):
         """An upset every 1000 cycles into triplets and weight words, and one every 1000 cycles
         half way between into the hardened groups in turn, with exact decisions."""
         upsets = _upset_module()
         threshold = casekit.load_weight_set(stim)
-        origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold))
+        origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold), margin=-slack * stim.weight_rows)
         stim.apb_bound(origin, upsets.ACCESS_BOUND)
         gen = casekit.generator(stim)
         stop = origin + cycles
@@ -78,7 +81,7 @@ def upset_run(cycles):
 
 upset_2m = upset_run(2000000)
 upset_2m.seed = 61
-upset_100k = upset_run(100000)
+upset_100k = upset_run(100000, slack=ROW_SLACK)
 upset_100k.seed = 65
 
 

@@ -4,11 +4,14 @@ from tkmodel import casekit
 from tkmodel import config as C
 from tkmodel.neural import encode_row
 
+# Cycles of the setup bound that a weight row never uses, as in upsets.py
+ROW_SLACK = 96
+
 
 def neural(stim):
     """Weights loaded over APB; gammas whose t0 falls on every phase of the tick."""
     threshold = casekit.load_weight_set(stim)
-    origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold))
+    origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold), margin=-ROW_SLACK * stim.weight_rows)
     gen = casekit.generator(stim)
     cycle = origin + 256
     for k in range(48):
@@ -40,7 +43,7 @@ def storm(stim):
     for tile in storm_tiles:
         fields += [(C.TILE + 8 * tile, 0, 4, 1), (C.TILE + 8 * tile, 4, 6, 0)]
         fields += [(C.TILE + 8 * tile, 16, 4, 1), (C.TILE + 8 * tile, 20, 6, 0)]
-    origin = casekit.setup(stim, fields=fields)
+    origin = casekit.setup(stim, fields=fields, margin=-ROW_SLACK * stim.weight_rows)
     gen = casekit.generator(stim)
     start = origin + 200
     stop = start + 3000
@@ -81,7 +84,7 @@ def storm_high(stim):
     for tile in storm_tiles:
         fields += [(C.TILE + 8 * tile, 0, 4, 1), (C.TILE + 8 * tile, 4, 6, 0)]
         fields += [(C.TILE + 8 * tile, 16, 4, 1), (C.TILE + 8 * tile, 20, 6, 0)]
-    origin = casekit.setup(stim, fields=fields)
+    origin = casekit.setup(stim, fields=fields, margin=-ROW_SLACK * stim.weight_rows)
     gen = casekit.generator(stim)
 
     # Storm, then the decay after it

@@ -4,6 +4,11 @@ from tkmodel import casekit
 from tkmodel import config as C
 from tkmodel import watchdog as W
 
+# The setup bound allows 144 cycles for each weight row, which takes at most 36 (three
+# writes and a command that waits up to 19 cycles for its slot), so the origin is
+# placed 96 cycles a row earlier
+ROW_SLACK = 96
+
 # Name patterns of the upset groups. Each group takes its unit's scope and the
 # registers that the hardening names, and every glob must match at least one
 # triplet or memory array.
@@ -159,7 +164,7 @@ def _start(stim, words=(), weights=True):
             words = ()
         threshold = casekit.load_weight_set(stim)
         fields = casekit.core_thresholds(threshold)
-    origin = casekit.setup(stim, words=words, fields=fields)
+    origin = casekit.setup(stim, words=words, fields=fields, margin=-ROW_SLACK * stim.weight_rows)
     stim.apb_bound(origin, ACCESS_BOUND)
     return origin, casekit.generator(stim)
 
@@ -340,7 +345,7 @@ def upset_tower_delay(stim):
     """Tower delay upsets during traffic, with delays spread over the towers."""
     fields = [(C.TOWER + 4 * t, 0, 6, 3 * t) for t in range(C.N_TOWERS)]
     threshold = casekit.load_weight_set(stim)
-    origin = casekit.setup(stim, fields=fields + casekit.core_thresholds(threshold))
+    origin = casekit.setup(stim, fields=fields + casekit.core_thresholds(threshold), margin=-ROW_SLACK * stim.weight_rows)
     stim.apb_bound(origin, ACCESS_BOUND)
     gen = casekit.generator(stim)
     _stream(stim, "tower_delay", origin + 100, origin + 20000, 5, 1706)
