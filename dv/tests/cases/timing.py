@@ -3,7 +3,8 @@
 from tkmodel import casekit
 from tkmodel import config as C
 
-NOMINAL = 20000
+# A short second keeps the case to a few seconds of flywheel and drift
+NOMINAL = 5000
 TOLERANCE = 100
 
 
@@ -17,11 +18,11 @@ def pps(stim):
     for k in range(3):
         stim.pps_pulse(edge + k * NOMINAL)
     # an early pulse, ignored and counted
-    stim.pps_pulse(edge + 2 * NOMINAL + 7000)
+    stim.pps_pulse(edge + 2 * NOMINAL + 1750)
     # a missing pulse: the tag flywheels, then a pulse drifting late by 600 cycles
     late = edge + 4 * NOMINAL + TOLERANCE + 500
     stim.pps_pulse(late)
-    stim.mission_time(late + 5000, 2000)
+    stim.mission_time(late + 1250, 2000)
     stim.pps_pulse(late + NOMINAL - 37)
     stim.pps_pulse(late + 2 * NOMINAL - 37)
     stim.pps_pulse(late + 3 * NOMINAL - 37)
