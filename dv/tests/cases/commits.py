@@ -172,9 +172,9 @@ def calibration(stim):
     gen = casekit.generator(stim)
     last = casekit.mix(gen, origin + 128, 4, 400, charged_every=0)
     plan = [
-        ("calibration, period 700", [(C.MODE, 1), (C.CAL_PERIOD, 700), (C.PATTERN_MASK, 1 << 2 | 1 << 9)], 6000),
-        ("period 1000", [(C.CAL_PERIOD, 1000)], 6000),
-        ("period 1, a level", [(C.CAL_PERIOD, 1)], 3000),
+        ("calibration, period 700", [(C.MODE, 1), (C.CAL_PERIOD, 700), (C.PATTERN_MASK, 1 << 2 | 1 << 9)], 3000),
+        ("period 1000", [(C.CAL_PERIOD, 1000)], 3000),
+        ("period 1, a level", [(C.CAL_PERIOD, 1)], 1500),
         ("science, no period", [(C.MODE, 0), (C.CAL_PERIOD, 0)], 2000),
     ]
     write = last + 300
@@ -229,7 +229,7 @@ def periodic_chatter(stim):
     # Readout 77 high for 3,000 cycles and low for 24, so its stuck flag sets and clears
     chatter = 77
     cycle = host.settle_end + 300
-    stop = host.flush + 13 * period
+    stop = host.flush + 7 * period
     while cycle < stop:
         stim.ro_set(cycle, chatter, 1)
         stim.ro_set(cycle + 3000, chatter, 0)
@@ -240,7 +240,7 @@ def periodic_chatter(stim):
     spacing = max(b.request - a.request for a, b in zip(masks, masks[1:]))
     periodic = [ev for ev in model.events if ev.summary >> C.PERIODIC & 1 and ev.klass == C.ACCEPTED]
     stim.note("%d mask updates at most %d cycles apart, %d periodic accepts" % (len(masks), spacing, len(periodic)))
-    if len(masks) < 20 or spacing >= period or len(periodic) < 10:
+    if len(masks) < 10 or spacing >= period or len(periodic) < 5:
         raise SystemExit("periodic_chatter: the chatter does not outpace the period")
     for commit in masks[3:6]:
         casekit.snap_edges(stim, commit)

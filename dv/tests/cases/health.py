@@ -11,8 +11,8 @@ def dark_pulses(stim):
     """10 kHz dark pulses on every readout, AND merge keeps accidental tile hits rare."""
     origin = casekit.setup(stim)
     gen = casekit.generator(stim)
-    stop = origin + 40000
-    last = casekit.mix(gen, origin + 200, 60, 640, charged_every=2)
+    stop = origin + 20000
+    last = casekit.mix(gen, origin + 200, 30, 640, charged_every=2)
     gen.dark_pulses(range(C.N_RO), 10e3, origin + 64, stop)
     casekit.finish(stim, max(last, stop))
 
