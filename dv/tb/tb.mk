@@ -28,7 +28,7 @@ TB_CASES := latency_96_w1 latency_96_w32 latency_192_w1 latency_192_w32 latency_
 	one_particle_w1_s1 one_particle_w1_s8 one_particle_w1_s32 one_particle_w4_s1 \
 	one_particle_w4_s8 one_particle_w4_s32 one_particle_w8_s1 one_particle_w8_s8 \
 	one_particle_w8_s32 one_particle_w32_s1 one_particle_w32_s8 one_particle_w32_s32 prescale \
-	decision_classes busy_long backpressure rate_50k high_rate_mode counter_wrap \
+	decision_classes busy_long backpressure rate_50k high_rate_mode \
 	commit_in_flight dark_pulses hot_readout stuck_readout a_dead_b_chatters \
 	crc_error_mid_event seq_error lock_loss_relock acceptance_97 random_0 random_1 random_2 \
 	random_3 random_4 random_5 random_6 random_7 neural storm smoke pps
@@ -85,6 +85,14 @@ test-long: test-tb_upset_2M
 
 test-tb_upset_2M: $(BUILD)/model/upset_2M.stim
 	@$(call tb_run,tb_upset_2M,upset_2M,)
+
+# The upset_100k case decides events across the wrap of the time base, so the
+# 60,000 idle cycles that this case spends reaching it run under test-long only
+.PHONY: test-tb_counter_wrap
+test-long: test-tb_counter_wrap
+
+test-tb_counter_wrap: $(BUILD)/model/counter_wrap.stim
+	@$(call tb_run,tb_counter_wrap,counter_wrap,)
 
 # Icarus: the testbench without checkers, with the helper as a VPI module
 TB_IVL_DIR := $(BUILD)/tb/icarus

@@ -23,9 +23,10 @@ def _upset_module():
 
 # Cycles that the pattern stream spends on one hardened group before the next
 SEGMENT = 5000
+TIMEBASE_WRAP = 65536
 
 
-def upset_run(cycles, slack=0):
+def upset_run(cycles, slack=0, wrap=False):
     def build(stim):
         """An upset every 1000 cycles into triplets and weight words, and one every 1000 cycles
         half way between into the hardened groups in turn, with exact decisions."""
@@ -37,6 +38,13 @@ def upset_run(cycles, slack=0):
         stop = origin + cycles
         stim.upset(origin + 1000, "all", 1000, 4242)
         last = casekit.mix(gen, origin + 500, cycles * 39 // 100000, 2500, charged_every=3, jitter=200)
+
+        # Gammas a hundred cycles apart across the wrap of the 16-bit time base
+        if wrap:
+            cycle = TIMEBASE_WRAP - 1500
+            for i in range(24):
+                gen.gamma(i % 16, cycle, energy=120.0)
+                cycle += 97 + int(gen.rng.integers(0, 40))
 
         # Take the groups in turn, each with the traffic that its registers serve
         names = ["scopes"] + list(upsets.GROUPS)
@@ -81,7 +89,7 @@ def upset_run(cycles, slack=0):
 
 upset_2m = upset_run(2000000)
 upset_2m.seed = 61
-upset_100k = upset_run(100000, slack=ROW_SLACK)
+upset_100k = upset_run(100000, slack=ROW_SLACK, wrap=True)
 upset_100k.seed = 65
 
 
