@@ -52,10 +52,10 @@ PREBUILD :=
 -include tools/formal_sim.mk
 
 # Start the longest runs first, so that the last jobs end together
-TESTS_FIRST += tb_pps tb_upset_weight_port tb_upset_100k tb_upset_apb neural tb_periodic_chatter \
-	tb_flush_phases tb_upset_sequencers tb_acceptance_97 tb_rate_50k tb_upset_flags tb_upset_tower_delay \
-	tb_upset_health tb_upset_cfg_copy tb_busy_upsets tb_counter_wrap tb_neural tb_upset coinc_directed \
-	coinc_random coinc_upset
+TESTS_FIRST += tb_upset_100k tb_upset_weight_port tb_upset_apb neural tb_upset_health tb_flush_phases \
+	tb_rate_50k tb_acceptance_97 tb_periodic_chatter tb_pps tb_upset_tower_delay tb_upset_flags \
+	tb_upset_sequencers tb_upset_window tb_upset_link_lock tb_a_dead_b_chatters tb_neural tb_upset \
+	tb_upset_logs tb_hot_readout tb_upset_cfg_copy coinc_directed coinc_random coinc_upset
 
 .PHONY: all lint lint-verilator lint-slang test elab clean
 
