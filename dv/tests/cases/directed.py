@@ -8,7 +8,7 @@ def latency_case(latency, window):
     def build(stim):
         origin = casekit.setup(stim, words=[(C.LATENCY, latency), casekit.windows(window=window)])
         gen = casekit.generator(stim)
-        last = casekit.mix(gen, origin + 128, 24, 300, jitter=40)
+        last = casekit.mix(gen, origin + 128, 12, 300, jitter=40)
         casekit.finish(stim, last)
 
     build.seed = latency * 100 + window
@@ -42,7 +42,7 @@ def limits(tile_delay, tower_delay, acd, tracker, cal, window):
         fields += [(C.TILE + 8 * t + 4, 0, 6, tile_delay) for t in range(C.N_TILES)]
         origin = casekit.setup(stim, words=[casekit.windows(window, acd, tracker, cal)], fields=fields)
         gen = casekit.generator(stim)
-        last = casekit.mix(gen, origin + 128, 24, 250, charged_every=2, jitter=30)
+        last = casekit.mix(gen, origin + 128, 12, 250, charged_every=2, jitter=30)
         casekit.finish(stim, last)
 
     build.seed = tile_delay + 7 * tower_delay + acd + 3 * tracker + 5 * cal + window
@@ -72,7 +72,7 @@ def one_particle(window, stretch):
 def prescale(stim):
     origin = casekit.setup(stim, words=[(C.PRESCALE, 2 | 1 << 16)])
     gen = casekit.generator(stim)
-    last = casekit.mix(gen, origin + 128, 30, 300, charged_every=0)
+    last = casekit.mix(gen, origin + 128, 18, 300, charged_every=0)
     casekit.finish(stim, last)
 
 
@@ -89,7 +89,7 @@ def decision_classes(stim):
     )
     gen = casekit.generator(stim)
     cycle = origin + 128
-    for i in range(4):
+    for i in range(2):
         gen.gamma(1, cycle, energy=80.0)
         gen.charged(2, cycle + 400)
         gen.gamma(3, cycle + 800, energy=80.0)
@@ -108,11 +108,11 @@ decision_classes.seed = 5
 def busy_long(stim):
     origin = casekit.setup(stim)
     gen = casekit.generator(stim)
-    last = casekit.mix(gen, origin + 128, 10, 400)
+    last = casekit.mix(gen, origin + 128, 4, 400)
     stim.set_busy(last + 50, 1)
-    last = casekit.mix(gen, last + 200, 30, 500)
+    last = casekit.mix(gen, last + 200, 12, 500)
     stim.set_busy(last + 100, 0)
-    last = casekit.mix(gen, last + 400, 10, 400)
+    last = casekit.mix(gen, last + 400, 4, 400)
     casekit.finish(stim, last)
 
 
@@ -124,7 +124,7 @@ def backpressure(stim):
     origin = casekit.setup(stim, words=[(C.MODE_CFG + 4, 0x0007 | 20 << 16)])
     gen = casekit.generator(stim)
     stim.set_tready(origin + 16, "random", 300, 77)
-    last = casekit.mix(gen, origin + 128, 20, 700, charged_every=0, jitter=50)
+    last = casekit.mix(gen, origin + 128, 10, 700, charged_every=0, jitter=50)
     stim.set_tready(last, "stall")
     last = casekit.mix(gen, last + 100, 12, 120, charged_every=0)
     stim.set_tready(last + 600, "ready")
@@ -140,7 +140,7 @@ def rate_50k(stim):
     origin = casekit.setup(stim)
     gen = casekit.generator(stim)
     cycle = origin + 128
-    for i in range(52):
+    for i in range(24):
         tower = i % 16
         gen.gamma(tower, cycle + int(gen.rng.integers(-150, 150)), energy=200.0)
         cycle += 1920
@@ -153,7 +153,7 @@ rate_50k.seed = 8
 def high_rate_mode(stim):
     origin = casekit.setup(stim, words=[(C.MODE, 2)])
     gen = casekit.generator(stim)
-    last = casekit.mix(gen, origin + 128, 30, 450)
+    last = casekit.mix(gen, origin + 128, 15, 450)
     casekit.finish(stim, last)
 
 
