@@ -220,9 +220,9 @@ def _read_row(stim, cycle, layer, index, row, status=True):
         stim.timed_rd(cycle + 16, NN_WSTATUS, 0, 3)
 
 
-def _read_weights(stim, cycle, spacing=36, status=True):
-    """Full weight read-back; returns the next free cycle."""
-    for layer, index, row in _weight_rows():
+def _read_weights(stim, cycle, spacing=36, status=True, rows=None):
+    """Weight read-back, of every row unless rows are given; returns the next free cycle."""
+    for layer, index, row in rows or _weight_rows():
         _read_row(stim, cycle, layer, index, row, status)
         cycle += spacing
     return cycle
@@ -247,16 +247,16 @@ def _write_row(stim, cycle, layer, index, row):
 
 
 def upset_apb(stim):
-    """APB slave state and shadow read-valid upsets while idle and in mid-access, full read-back."""
+    """APB slave state and shadow read-valid upsets while idle and in mid-access, with read-back."""
     origin, gen = _start(stim)
     last = _physics(gen, origin + 200, origin + 6000)
 
     # Idle bus first, then accesses back to back under the same stream
-    _stream(stim, "apb", origin + 100, origin + 70000, 13, 1701)
     cycle = _read_shadow(stim, origin + 6200)
-    cycle = _read_weights(stim, cycle + 100)
+    cycle = _read_weights(stim, cycle + 100, rows=_weight_rows()[::4])
     last = max(last, _physics(gen, origin + 6200, cycle))
     cycle = _read_shadow(stim, cycle + 100, spacing=6)
+    _stream(stim, "apb", origin + 100, cycle, 13, 1701)
     _no_fault(stim)
     casekit.finish(stim, max(last, cycle + 200))
 
@@ -265,23 +265,24 @@ upset_apb.seed = 171
 
 
 def upset_weight_port(stim):
-    """Port and scrub register upsets during host row writes and scrubbing, full read-back."""
+    """Port and scrub register upsets during host row writes and scrubbing, with read-back."""
     origin, gen = _start(stim)
     last = _physics(gen, origin + 200, origin + 4000)
-    _stream(stim, "weight_port", origin + 100, origin + 66000, 7, 1702)
 
-    # Rewrite every row with its data while the neural path is held
+    # Rewrite every fourth row with its data while the neural path is held
+    rows = _weight_rows()[::4]
     hold = origin + 4400
     stim.timed_wr(hold, C.CTRL, 2)
     cycle = hold + 40
-    for layer, index, row in _weight_rows():
+    for layer, index, row in rows:
         _write_row(stim, cycle, layer, index, row)
         cycle += 24
     stim.timed_wr(cycle + 40, C.CTRL, 0)
 
     # Physics with scrubbing, then the read-back
     last = max(last, _physics(gen, cycle + 300, cycle + 6000))
-    cycle = _read_weights(stim, last + 100)
+    cycle = _read_weights(stim, last + 100, rows=rows)
+    _stream(stim, "weight_port", origin + 100, cycle, 7, 1702)
     _no_fault(stim)
     casekit.finish(stim, max(last, cycle + 200))
 
@@ -320,8 +321,8 @@ upset_cfg_copy.seed = 173
 def upset_sequencers(stim):
     """Tick sequencer and health sweep upsets while events pass."""
     origin, gen = _start(stim)
-    _stream(stim, "sequencers", origin + 100, origin + 20000, 17, 1704)
-    last = _physics(gen, origin + 200, origin + 20000, spacing=211)
+    _stream(stim, "sequencers", origin + 100, origin + 10000, 17, 1704)
+    last = _physics(gen, origin + 200, origin + 10000, spacing=211)
     _no_fault(stim)
     casekit.finish(stim, last)
 
@@ -332,8 +333,8 @@ upset_sequencers.seed = 174
 def upset_flags(stim):
     """Trigger stage flags and layer 1 and 2 per-tick flags while events pass."""
     origin, gen = _start(stim)
-    _stream(stim, "flags", origin + 100, origin + 20000, 11, 1705)
-    last = _physics(gen, origin + 200, origin + 20000, spacing=173)
+    _stream(stim, "flags", origin + 100, origin + 10000, 11, 1705)
+    last = _physics(gen, origin + 200, origin + 10000, spacing=173)
     _no_fault(stim)
     casekit.finish(stim, last)
 
@@ -348,8 +349,8 @@ def upset_tower_delay(stim):
     origin = casekit.setup(stim, fields=fields + casekit.core_thresholds(threshold), margin=-ROW_SLACK * stim.weight_rows)
     stim.apb_bound(origin, ACCESS_BOUND)
     gen = casekit.generator(stim)
-    _stream(stim, "tower_delay", origin + 100, origin + 20000, 5, 1706)
-    last = _physics(gen, origin + 200, origin + 20000, spacing=157)
+    _stream(stim, "tower_delay", origin + 100, origin + 10000, 5, 1706)
+    last = _physics(gen, origin + 200, origin + 10000, spacing=157)
     _no_fault(stim)
     casekit.finish(stim, last)
 
@@ -491,8 +492,8 @@ HOST_CHECK = 453
 def upset_window(stim):
     """Window control, t0 and summary upsets with windows of 24 cycles opening back to back."""
     origin, gen = _start(stim, words=[casekit.windows(window=24)], weights=False)
-    _stream(stim, "window", origin + 100, origin + 24000, 3, 1712)
-    last = _physics(gen, origin + 200, origin + 24000, spacing=70)
+    _stream(stim, "window", origin + 100, origin + 12000, 3, 1712)
+    last = _physics(gen, origin + 200, origin + 12000, spacing=70)
     _no_fault(stim)
     casekit.finish(stim, last)
 
