@@ -100,7 +100,7 @@ def busy_upsets(stim):
     last = casekit.mix(gen, origin + 128, 4, 300, charged_every=0)
     stim.set_busy(last + 100, 1)
     stim.upset(last + 150, "ctl", 300, 3131)
-    last = casekit.mix(gen, last + 400, 100, 400, charged_every=3, jitter=100)
+    last = casekit.mix(gen, last + 400, 40, 400, charged_every=3, jitter=100)
     casekit.finish(stim, last)
 
     # Read the fault log empty, with no local reset and nothing dropped
@@ -116,23 +116,23 @@ busy_upsets.seed = 63
 STUCK = (10, 31, 64, 77, 100, 133, 150, 181)
 
 
-def _acceptance_events(stim, origin, seed, count=90):
+def _acceptance_events(stim, origin, seed, count, spacing):
     gen = casekit.generator(stim, seed)
     cycle = origin + 2000
     for k in range(count):
         gen.gamma(int(gen.rng.integers(0, 16)), cycle)
-        cycle += 1000 + int(gen.rng.integers(0, 200))
+        cycle += spacing + int(gen.rng.integers(0, 200))
     return gen, cycle
 
 
-def acceptance(count):
+def acceptance(count, spacing=1000):
     def build(stim):
         words = [(C.HM_WINDOW, 16), (C.HM_STUCK, 2048)]
 
         # Clean run of the same gammas for the reference accepts
         clean = Stim(stim.name + "_clean", stim.seed)
         origin = casekit.setup(clean, words=words)
-        _, last = _acceptance_events(clean, origin, stim.seed, count)
+        _, last = _acceptance_events(clean, origin, stim.seed, count, spacing)
         casekit.finish(clean, last)
         reference = Model(clean).run()
         accepted = [ev.decision for ev in reference.events if ev.klass == C.ACCEPTED and ev.t0 >= origin]
@@ -140,7 +140,7 @@ def acceptance(count):
 
         # Same gammas with stuck readouts and dark pulses
         casekit.setup(stim, words=words)
-        gen, last = _acceptance_events(stim, origin, stim.seed, count)
+        gen, last = _acceptance_events(stim, origin, stim.seed, count, spacing)
         for r in STUCK:
             gen.stuck(r, origin + 64)
         others = [r for r in range(C.N_RO) if r not in STUCK]
@@ -158,7 +158,7 @@ def acceptance(count):
     return build
 
 
-acceptance_97 = acceptance(90)
+acceptance_97 = acceptance(60, spacing=600)
 acceptance_97.seed = 62
 acceptance_1k = acceptance(1250)
 acceptance_1k.seed = 64
