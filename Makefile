@@ -5,6 +5,8 @@ SHELL := /bin/bash
 BUILD ?= build
 TOP ?= tk_top
 JOBS ?= $(shell nproc)
+# Compile jobs of one unit simulator build
+UNIT_JOBS ?= 2
 
 VERILATOR ?= verilator
 IVERILOG ?= iverilog
@@ -57,23 +59,27 @@ TESTS_FIRST += tb_pps tb_upset_weight_port tb_upset_100k tb_upset_apb neural tb_
 	tb_upset_health tb_upset_cfg_copy tb_busy_upsets tb_counter_wrap tb_neural tb_upset coinc_directed \
 	coinc_random coinc_upset
 
-.PHONY: all lint lint-verilator lint-slang test elab clean
+.PHONY: all lint lint-verilator lint-slang test elab clean \
+	$(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 
 all: lint test elab
 
-# Lint every shipped build
-lint: lint-verilator lint-slang
+# Lint every shipped build, each check a target of its own so that they can run
+# in parallel
+LINT_BUILDS := shipped proof
+LINT_F_shipped := $(RTL_F)
+LINT_F_proof := $(PROOF_F)
 
-lint-verilator:
-	@echo "lint: verilator -Wall on the shipped build"
+lint: lint-verilator lint-slang
+lint-verilator: $(addprefix lint-verilator-,$(LINT_BUILDS))
+lint-slang: $(addprefix lint-slang-,$(LINT_BUILDS))
+
+$(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
+	@echo "lint: verilator -Wall on the $* build"
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall -Irtl --top-module $(TOP) -f $(RTL_F) \
-		$(addprefix -v ,$(MACRO_MODELS)) dv/lint/waivers.vlt 2>&1 | tee $(BUILD)/lint/verilator.log; \
-		test $${PIPESTATUS[0]} -eq 0
-	@echo "lint: verilator -Wall on the proof build"
-	$(VERILATOR) --lint-only -Wall -Irtl --top-module $(TOP) -f $(PROOF_F) \
-		$(addprefix -v ,$(MACRO_MODELS)) dv/lint/waivers.vlt 2>&1 | tee $(BUILD)/lint/verilator_proof.log; \
-		test $${PIPESTATUS[0]} -eq 0
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module $(TOP) -f $(LINT_F_$*) \
+		$(addprefix -v ,$(MACRO_MODELS)) dv/lint/waivers.vlt > $(BUILD)/lint/verilator_$*.log 2>&1; \
+		rc=$$?; cat $(BUILD)/lint/verilator_$*.log; test $$rc -eq 0
 
 # slang waivers, each with its reason:
 #   unused-net, unused-but-set-net: the unused_* nets that collect bits no logic reads on
@@ -87,26 +93,35 @@ lint-verilator:
 SLANG_WAIVERS := -Wno-unused-net -Wno-unused-but-set-net -Wno-unused-subroutine \
 	-Wno-unused-port -Wno-arith-op-mismatch
 
-lint-slang:
-	@echo "lint: slang on the shipped and proof builds"
+$(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
+	@echo "lint: slang on the $* build"
 	@mkdir -p $(BUILD)/lint
-	$(SLANG) --top $(TOP) -Irtl -f $(RTL_F) $(MACRO_MODELS) -Weverything $(SLANG_WAIVERS) \
-		2>&1 | tee $(BUILD)/lint/slang.log; test $${PIPESTATUS[0]} -eq 0
-	@grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang.log || \
-		{ echo "lint: slang warnings in the shipped build"; exit 1; }
-	$(SLANG) --top $(TOP) -Irtl -f $(PROOF_F) $(MACRO_MODELS) -Weverything $(SLANG_WAIVERS) \
-		2>&1 | tee $(BUILD)/lint/slang_proof.log; test $${PIPESTATUS[0]} -eq 0
-	@grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang_proof.log || \
-		{ echo "lint: slang warnings in the proof build"; exit 1; }
+	$(SLANG) --top $(TOP) -Irtl -f $(LINT_F_$*) $(MACRO_MODELS) -Weverything $(SLANG_WAIVERS) \
+		> $(BUILD)/lint/slang_$*.log 2>&1; rc=$$?; cat $(BUILD)/lint/slang_$*.log; test $$rc -eq 0
+	@grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang_$*.log || \
+		{ echo "lint: slang warnings in the $* build"; exit 1; }
 
-# Run every registered test in parallel, the long ones first
-test:
+# Build the top-level simulator first on every core, with the event files written
+# beside it, then the unit simulators one compile job each, so that the builds never
+# share the cores with each other. The tests then run in parallel, the long ones
+# first, and a unit simulator built inside a test takes one compile job.
+PREBUILD_STIMS = $(filter $(BUILD)/model/%,$(PREBUILD))
+PREBUILD_UNITS = $(filter-out tb-build $(BUILD)/model/%,$(PREBUILD))
+
+test-build:
 	@mkdir -p $(BUILD)/logs
+	@echo "test: building the top-level simulator on $(JOBS) jobs, and the event files"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j 2 TB_JOBS=$(JOBS) $(filter tb-build,$(PREBUILD)) $(PREBUILD_STIMS) || exit 1; \
+	echo "test: top-level simulator and event files took $$(( $$(date +%s) - start )) s"
+	@echo "test: building the unit simulators on $(JOBS) jobs"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j $(JOBS) UNIT_JOBS=1 $(PREBUILD_UNITS) || exit 1; \
+	echo "test: unit simulators took $$(( $$(date +%s) - start )) s"
+
+test: test-build
 	@rm -rf $(COV_DATA) $(BUILD)/logs/summary.txt && mkdir -p $(COV_DATA)
-	@echo "test: building shared simulators and event files"
-	$(if $(strip $(PREBUILD)),$(MAKE) --no-print-directory -j $(JOBS) $(filter tb-build,$(PREBUILD)) \
-		$(filter-out tb-build,$(PREBUILD)))
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 3600 \
+	UNIT_JOBS=1 $(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 3600 \
 		--known dv/known_failures.txt --first "$(TESTS_FIRST)" \
 		--summary $(BUILD)/logs/summary.txt $(TESTS)
 
@@ -142,27 +157,32 @@ MUTANT_TIMEOUT ?= 1800
 
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run --ci --build $(BUILD) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	UNIT_JOBS=1 $(PYTHON) dv/mutants/mutants.py run --ci --build $(BUILD) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 		--known dv/known_failures.txt
 
-# Continuous integration: the README's test command. Lint, elaboration and the
-# proofs run beside the tests, each into its own log. Coverage reads the runs
-# of make test, and the mutants start once the tests have filled the compiler
-# cache. Every stage runs even when an earlier one fails.
+# Continuous integration: the README's test command. The simulators are built
+# first and alone. Lint, elaboration and the proofs then run beside the tests,
+# each into its own log. On fewer than four cores they run one after another
+# with one job each, so that the tests keep most of the cores. Coverage reads
+# the runs of make test, and the mutants start once the tests have filled the
+# compiler cache. Every stage runs even when an earlier one fails.
 CI_DIR := $(BUILD)/ci
 CI_SIDE := lint elab formal
 CI_LATE := coverage-report mutants
+CI_FEW_CORES := $(filter 1 2 3,$(JOBS))
+CI_SIDE_JOBS := $(if $(CI_FEW_CORES),1,$(JOBS))
 
-.PHONY: ci $(addprefix ci-,$(CI_SIDE) test $(CI_LATE))
+.PHONY: ci ci-side test-build $(addprefix ci-,build $(CI_SIDE) test $(CI_LATE))
 
 ci:
 	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
 	@echo "ci: $(JOBS) jobs, logs in $(CI_DIR)"
-	@$(MAKE) --no-print-directory -j 4 $(addprefix ci-,$(CI_SIDE) test)
+	@$(MAKE) --no-print-directory ci-build
+	@$(MAKE) --no-print-directory -j 2 ci-side ci-test
 	@$(MAKE) --no-print-directory $(addprefix ci-,$(CI_LATE))
 	@echo "ci: results"
 	@failed=0; \
-	for stage in $(CI_SIDE) test $(CI_LATE); do \
+	for stage in build $(CI_SIDE) test $(CI_LATE); do \
 		if [ -f $(CI_DIR)/$$stage.result ]; then cat $(CI_DIR)/$$stage.result; \
 		else echo "FAIL $$stage: no result"; fi; \
 		grep -q '^PASS' $(CI_DIR)/$$stage.result 2>/dev/null || failed=1; \
@@ -170,11 +190,17 @@ ci:
 	cat $(BUILD)/logs/summary.txt 2>/dev/null || echo "0 passed, 1 failed"; \
 	exit $$failed
 
+ci-side:
+	@$(MAKE) --no-print-directory -j $(if $(CI_FEW_CORES),1,3) $(addprefix ci-,$(CI_SIDE)) \
+		CI_JOBS=$(CI_SIDE_JOBS)
+
 # Run one stage and record its verdict and time. The tests print as they run.
-$(addprefix ci-,$(CI_SIDE) $(CI_LATE)): ci-%:
+$(addprefix ci-,build $(CI_SIDE) $(CI_LATE)): ci-%:
 	@echo "ci: $* started"
 	@start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
+	stage=$*; [ $$stage = build ] && stage=test-build; \
+	if $(MAKE) --no-print-directory $(if $(CI_JOBS),-j $(CI_JOBS) FORMAL_JOBS=$(CI_JOBS)) $$stage \
+		> $(CI_DIR)/$*.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
 	line="$$verdict $* in $$(( $$(date +%s) - start )) s, log $(CI_DIR)/$*.log"; \
 	echo "$$line" > $(CI_DIR)/$*.result; echo "ci: $$line"; \
 	if [ $$verdict = FAIL ]; then tail -n 15 $(CI_DIR)/$*.log; fi

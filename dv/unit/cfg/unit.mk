@@ -22,7 +22,7 @@ CFG_DEPS := $(CFG_RTL) rtl/tk_defs.vh rtl/tk_cfg_map.vh rtl/tk_secded_width.vh \
 # about 200,000 lines of C++, which gcc takes over 20 minutes to optimize and
 # under 4 minutes to compile at -O0.
 CFG_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit/cfg -Idv/tb --top-module tb_cfg \
-	-o Vtb_cfg -j 4 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 $(COV_VFLAGS)
+	-o Vtb_cfg -j $(UNIT_JOBS) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 $(COV_VFLAGS)
 CFG_CHECKERS := dv/checkers/tk_cfg_chk.sv dv/checkers/tk_ram_sp_chk.sv
 
 # Every checker, the triplet checker included

@@ -21,7 +21,7 @@ $(COINC_SIM): $(COINC_RTL) $(COINC_CHK) $(COINC_TB) $(COINC_TB_INC)
 	@mkdir -p $(@D)
 	@echo "Building the coincidence testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -I$(COINC_DIR) \
-		--top-module tb_coinc --build-jobs 2 $(COV_VFLAGS) -Mdir $(@D)/obj -o ../Vtb_coinc \
+		--top-module tb_coinc -j $(UNIT_JOBS) $(COV_VFLAGS) -Mdir $(@D)/obj -o ../Vtb_coinc \
 		$(COINC_RTL) $(COINC_CHK) $(COINC_TB) > $(@D)/build.log 2>&1 || \
 		(tail -n 20 $(@D)/build.log; echo "FAIL coinc: build failed"; exit 1)
 

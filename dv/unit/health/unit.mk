@@ -22,7 +22,7 @@ $(BUILD)/health/tb/Vtb_health: $(HEALTH_RTL) $(HEALTH_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
 	@echo "Building the health monitor testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl \
-		--top-module tk_health_mon_tb --Mdir $(@D)/obj -o ../Vtb_health -j 4 $(COV_VFLAGS) \
+		--top-module tk_health_mon_tb --Mdir $(@D)/obj -o ../Vtb_health -j $(UNIT_JOBS) $(COV_VFLAGS) \
 		$(HEALTH_RTL) $(HEALTH_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL health_mon: build failed"; exit 1)
 

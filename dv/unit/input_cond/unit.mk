@@ -13,7 +13,7 @@ $(BUILD)/input_cond/input_cond/Vtb_input_cond: $(INPUT_COND_RTL) $(INPUT_COND_TB
 	@mkdir -p $(@D)
 	@echo "Building input_cond in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Irtl --top-module tb_input_cond -Mdir $(@D)/obj \
-		-o ../Vtb_input_cond -j 4 $(COV_VFLAGS) $(INPUT_COND_RTL) $(INPUT_COND_TB) > $(@D)/build.log 2>&1 \
+		-o ../Vtb_input_cond -j $(UNIT_JOBS) $(COV_VFLAGS) $(INPUT_COND_RTL) $(INPUT_COND_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL input_cond: build failed"; exit 1)
 
 # Run the test and judge it by its exit status and its last line
