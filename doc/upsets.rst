@@ -42,8 +42,8 @@ COINC          Stretchers, condition stage and edge detector history       One s
 COINC          Periodic pulse counter and its decoded period               Every later periodic pulse shifted until the next host commit or safe load      No
 SPIKE          Edge detector, pending counts and spike vectors             The spikes of one or more ticks change without a flag                           No
 SPIKE          Drop count adder pipeline                                   SPIKE_OVERFLOW off by the dropped hits of one cycle                             No
-L1, L2         Spike latches, gated weights, accumulators, membranes,      The spikes of the following ticks change without a flag                         No
-               refractory counts, decoded rows, parameter copies
+L1, L2         Spike latches, gated weights, accumulators, leak and sum    The spikes of the following ticks change without a flag. An error in an         No
+               registers, decoded rows, parameter copies, spike outputs    accumulator, leak or sum register at its update is kept in the membrane
 CFG            Shadow macro output register                                One bit of one read flipped and corrected, counted in CFG_ECC[15:0] or          Yes
                                                                            written back by the scrubber as for a stored upset
 CFG            Uncorrectable flag pair of the shadow read                  None, because the flag is raised only when both flops agree                     Yes
@@ -53,6 +53,46 @@ COUNT          Step check registers of the time tag                        One m
 All            Heartbeat output registers                                  One extra or missing beat. It can time out only a unit whose WD_TIMEOUT is      Yes
                                                                            at most twice its beat interval (HEALTH at the lowest legal value, 64)
 =============  ==========================================================  ==============================================================================  ====
+
+Neuron state
+------------
+
+The membrane and refractory count of each of the 144 neurons, and the
+NN_INVALID flags of both layers, are triplets. They add 5,760 flops to the
+neuron state and 64 to the flags. Triplets were chosen over SEC-DED for this
+state, although the 128 layer-1 neurons make it the largest group of the
+block, because the state is a register that the datapath reads and writes
+itself. A code word would put a decoder before the leak shift and an encoder
+after the clamp in every neuron, and it would still need a corrected
+write-back in every cycle in which the neuron is not updated. The vote adds
+one gate to the leak and refractory paths, and the membrane is still written
+in the update cycle of its tick (phase 5 in layer 1, phase 9 in layer 2). The
+triplets hold their value between updates and refresh from the vote, so an
+upset is corrected at the next clock edge and counted once in UPSET_COUNT of
+its layer, as every other triplet of the layer is.
+
+The triplets are placed at these instance paths under ``tk_top``, with c the
+core (0 to 15), i the neuron of the core (0 to 7) and n the output neuron
+(0 to 15):
+
+=========================================================================  ==============================
+Instance                                                                   Contents
+=========================================================================  ==============================
+``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_update.u_membrane``          Layer-1 membrane, 16 bits
+``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_update.u_refractory``        Layer-1 refractory count
+``u_neuron_l2.g_out[n].u_out.u_update.u_membrane``                         Layer-2 membrane, 16 bits
+``u_neuron_l2.g_out[n].u_out.u_update.u_refractory``                       Layer-2 refractory count
+``u_neuron_l1.u_invalid``                                                  NN_INVALID[15:0]
+``u_neuron_l2.u_invalid``                                                  NN_INVALID[31:16]
+=========================================================================  ==============================
+
+Two residual limits remain. Upsets of the same bit in two copies of one
+triplet within one cycle leave the membrane or count wrong, as for any
+triplet. The datapath that computes the next membrane is still plain (the
+accumulator, the leak shift and subtract, and the clamped sum), so an upset
+in one of its registers in the cycles that feed an update writes a wrong
+value into the voted membrane. Such an error decays only through the leak,
+and never below 2^k, so it keeps the neural path in the blocking known issue.
 
 Each readout has a single two-flop synchronizer, and its upset acts on the
 block exactly as a one-cycle glitch on the readout would.

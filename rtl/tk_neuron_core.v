@@ -89,6 +89,7 @@ module tk_neuron_core #(
   wire [NB-1:0] bank_active;
   wire [NB-1:0] bank_mismatch;
   reg [NB*N_NPC*WW-1:0] gated_reg;
+  wire [N_NPC-1:0] update_mismatch;
 
   genvar m;
   genvar i;
@@ -195,7 +196,8 @@ module tk_neuron_core #(
           .threshold_i (threshold_reg),
           .reset_i     (reset_value_reg),
           .refractory_i(refractory_reg),
-          .spike_o     (spikes_o[i])
+          .spike_o     (spikes_o[i]),
+          .mismatch_o  (update_mismatch[i])
       );
     end
   endgenerate
@@ -210,7 +212,7 @@ module tk_neuron_core #(
   assign uncorr_o = |bank_double;
   assign corrected_o = {2'b00, bank_corrected[0]} + {2'b00, bank_corrected[1]} +
       {2'b00, bank_corrected[2]} + {2'b00, bank_corrected[3]};
-  assign mismatch_o = phase_mismatch || (|bank_mismatch);
+  assign mismatch_o = phase_mismatch || (|bank_mismatch) || (|update_mismatch);
   assign new_mark_o = {2'b00, bank_new_mark[0]} + {2'b00, bank_new_mark[1]} +
       {2'b00, bank_new_mark[2]} + {2'b00, bank_new_mark[3]};
 

@@ -347,7 +347,6 @@ module tk_neuron_l1 #(
   wire valid_reg;
   wire [`TK_NNF_W-1:0] flags_reg;
   reg [`TK_NNF_W-1:0] flags_next;
-  reg [N_CORES-1:0] invalid_reg;
   wire output_mismatch;
 
   always @* begin
@@ -372,13 +371,20 @@ module tk_neuron_l1 #(
       .mismatch_o(output_mismatch)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      invalid_reg <= {N_CORES{1'b0}};
-    end else begin
-      invalid_reg <= core_invalid;
-    end
-  end
+  // Triplicate the NN_INVALID flags, because a host read takes them as they stand
+  wire [N_CORES-1:0] invalid_reg;
+  wire invalid_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(N_CORES)
+  ) u_invalid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (core_invalid),
+      .q_o       (invalid_reg),
+      .mismatch_o(invalid_mismatch)
+  );
 
   // Error counters
   wire [CW-1:0] corrected_inc_reg;
@@ -468,7 +474,8 @@ module tk_neuron_l1 #(
   wire any_mismatch = phase_mismatch || schedule_mismatch || init_mismatch || in_flags_mismatch ||
       tick_in_mismatch || flush_delay_mismatch || held_mismatch || port_mismatch ||
       (|core_mismatch) || uncorr_mismatch || primed_mismatch || output_mismatch ||
-      increment_mismatch || fault_mismatch || corrected_mismatch || uncorrectable_mismatch;
+      increment_mismatch || fault_mismatch || corrected_mismatch || uncorrectable_mismatch ||
+      invalid_mismatch;
   wire tmr_mismatch_reg;
   wire own_mismatch;
 

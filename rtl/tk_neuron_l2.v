@@ -360,22 +360,32 @@ module tk_neuron_l2 #(
   wire valid_reg;
   reg [N_OUT-1:0] spikes_reg;
   wire [`TK_NNF_W-1:0] flags_reg;
-  reg [N_OUT-1:0] invalid_reg;
   wire output_mismatch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      spikes_reg  <= {N_OUT{1'b0}};
-      invalid_reg <= {N_OUT{1'b0}};
-    end else begin
-      invalid_reg <= out_invalid;
-      if (output_slot && !in_step) begin
-        spikes_reg <= {N_OUT{1'b0}};
-      end else if (output_slot) begin
-        spikes_reg <= out_spike;
-      end
+      spikes_reg <= {N_OUT{1'b0}};
+    end else if (output_slot && !in_step) begin
+      spikes_reg <= {N_OUT{1'b0}};
+    end else if (output_slot) begin
+      spikes_reg <= out_spike;
     end
   end
+
+  // Triplicate the NN_INVALID flags, because a host read takes them as they stand
+  wire [N_OUT-1:0] invalid_reg;
+  wire invalid_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(N_OUT)
+  ) u_invalid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (out_invalid),
+      .q_o       (invalid_reg),
+      .mismatch_o(invalid_mismatch)
+  );
 
   tk_tmr_reg #(
       .WIDTH(1 + `TK_NNF_W)
@@ -479,7 +489,7 @@ module tk_neuron_l2 #(
   wire any_mismatch = phase_mismatch || schedule_mismatch || init_mismatch || in_flags_mismatch ||
       tick_in_mismatch || held_mismatch || port_mismatch || (|out_mismatch) || uncorr_mismatch ||
       tick_flags_mismatch || primed_mismatch || output_mismatch || increment_mismatch ||
-      fault_mismatch || corrected_mismatch || uncorrectable_mismatch;
+      fault_mismatch || corrected_mismatch || uncorrectable_mismatch || invalid_mismatch;
   wire tmr_mismatch_reg;
   wire own_mismatch;
 

@@ -49,6 +49,7 @@ module tk_neuron_out #(
   wire [SW-1:0] phase;
   wire phase_mismatch;
   wire bank_mismatch;
+  wire update_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(SW)
@@ -183,13 +184,14 @@ module tk_neuron_out #(
       .threshold_i (threshold_reg),
       .reset_i     (reset_value_reg),
       .refractory_i(refractory_reg),
-      .spike_o     (spike_o)
+      .spike_o     (spike_o),
+      .mismatch_o  (update_mismatch)
   );
 
   assign rd_data_o = bank_data;
   assign rd_single_o = bank_single;
   assign rd_double_o = bank_double;
   assign uncorr_o = bank_double && row_used;
-  assign mismatch_o = phase_mismatch || bank_mismatch;
+  assign mismatch_o = phase_mismatch || bank_mismatch || update_mismatch;
 
 endmodule

@@ -16,7 +16,8 @@ module tk_neuron_update #(
     input [`TK_MEMBRANE_W-1:0] threshold_i,
     input [`TK_MEMBRANE_W-1:0] reset_i,
     input [`TK_REFR_W-1:0] refractory_i,
-    output spike_o
+    output spike_o,
+    output mismatch_o
 );
 
   localparam MW = `TK_MEMBRANE_W;
@@ -24,9 +25,9 @@ module tk_neuron_update #(
   localparam [MW-1:0] MEMBRANE_MAX = {1'b0, {(MW - 1) {1'b1}}};
   localparam [MW-1:0] MEMBRANE_MIN = {1'b1, {(MW - 1) {1'b0}}};
 
-  reg [MW-1:0] membrane_reg;
+  wire [MW-1:0] membrane_reg;
   reg [MW-1:0] membrane_next;
-  reg [`TK_REFR_W-1:0] refr_reg;
+  wire [`TK_REFR_W-1:0] refr_reg;
   reg [`TK_REFR_W-1:0] refr_next;
   reg spike_reg;
   reg spike_next;
@@ -124,16 +125,32 @@ module tk_neuron_update #(
     end
   end
 
-  // Clear on hold, flush and local reset
-  always @(posedge clk) begin
-    if (!rst_n || clear_i) begin
-      membrane_reg <= {MW{1'b0}};
-      refr_reg <= {`TK_REFR_W{1'b0}};
-    end else begin
-      membrane_reg <= membrane_next;
-      refr_reg <= refr_next;
-    end
-  end
+  // Clear on hold, flush and local reset. The membrane and refractory count are triplets,
+  // because the leak never removes an error below 2^k and a wrong count silences the neuron.
+  wire membrane_mismatch;
+  wire refr_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(MW)
+  ) u_membrane (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (update_i || clear_i),
+      .d_i       (clear_i ? {MW{1'b0}} : membrane_next),
+      .q_o       (membrane_reg),
+      .mismatch_o(membrane_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_REFR_W)
+  ) u_refractory (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (update_i || clear_i),
+      .d_i       (clear_i ? {`TK_REFR_W{1'b0}} : refr_next),
+      .q_o       (refr_reg),
+      .mismatch_o(refr_mismatch)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -146,5 +163,6 @@ module tk_neuron_update #(
   end
 
   assign spike_o = spike_reg;
+  assign mismatch_o = membrane_mismatch || refr_mismatch;
 
 endmodule

@@ -98,6 +98,12 @@ module tk_neuron_update_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       update_i && held_i |=> !spike_reg && membrane_reg == {`TK_MEMBRANE_W{1'b0}});
 
+  // Hold the voted membrane and count between updates
+  a_state_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(update_i) && !$past(clear_i) |->
+      membrane_reg == $past(membrane_reg) && refr_reg == $past(refr_reg));
+
   // No spike while refractory
   a_refractory :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -629,14 +629,62 @@ module tb_neural;
       default: path.copy2_reg = path.copy2_reg ^ (1 << (((r) / 3) % $bits(path.copy2_reg))); \
     endcase
 
+  // Membrane or refractory triplet of one of four layer-1 neurons, chosen by r
+  task automatic upset_l1_state(int unsigned r, bit refractory);
+    int unsigned rest;
+    rest = r / 4;
+    if (refractory) begin
+      case (r % 4)
+        0: `TB_FLIP(u_neuron_l1.g_core[0].u_core.g_neuron[0].u_update.u_refractory, rest)
+        1: `TB_FLIP(u_neuron_l1.g_core[5].u_core.g_neuron[3].u_update.u_refractory, rest)
+        2: `TB_FLIP(u_neuron_l1.g_core[10].u_core.g_neuron[6].u_update.u_refractory, rest)
+        default: `TB_FLIP(u_neuron_l1.g_core[15].u_core.g_neuron[7].u_update.u_refractory, rest)
+      endcase
+    end else begin
+      case (r % 4)
+        0: `TB_FLIP(u_neuron_l1.g_core[0].u_core.g_neuron[0].u_update.u_membrane, rest)
+        1: `TB_FLIP(u_neuron_l1.g_core[5].u_core.g_neuron[3].u_update.u_membrane, rest)
+        2: `TB_FLIP(u_neuron_l1.g_core[10].u_core.g_neuron[6].u_update.u_membrane, rest)
+        default: `TB_FLIP(u_neuron_l1.g_core[15].u_core.g_neuron[7].u_update.u_membrane, rest)
+      endcase
+    end
+  endtask
+
+  // Membrane or refractory triplet of one of four layer-2 neurons, chosen by r
+  task automatic upset_l2_state(int unsigned r, bit refractory);
+    int unsigned rest;
+    rest = r / 4;
+    if (refractory) begin
+      case (r % 4)
+        0: `TB_FLIP(u_neuron_l2.g_out[0].u_out.u_update.u_refractory, rest)
+        1: `TB_FLIP(u_neuron_l2.g_out[4].u_out.u_update.u_refractory, rest)
+        2: `TB_FLIP(u_neuron_l2.g_out[9].u_out.u_update.u_refractory, rest)
+        default: `TB_FLIP(u_neuron_l2.g_out[15].u_out.u_update.u_refractory, rest)
+      endcase
+    end else begin
+      case (r % 4)
+        0: `TB_FLIP(u_neuron_l2.g_out[0].u_out.u_update.u_membrane, rest)
+        1: `TB_FLIP(u_neuron_l2.g_out[4].u_out.u_update.u_membrane, rest)
+        2: `TB_FLIP(u_neuron_l2.g_out[9].u_out.u_update.u_membrane, rest)
+        default: `TB_FLIP(u_neuron_l2.g_out[15].u_out.u_update.u_membrane, rest)
+      endcase
+    end
+  endtask
+
   // Sequencer and per-tick flag triplets, returning the unit upset
-  localparam N_CONTROL = 31;
+  localparam N_CONTROL = 37;
 
   task automatic upset_control(int target, int unsigned r, output int unit);
     unit = target < 4 ? U_ENC : ((target < 15 || target == 26) ? U_L1 : U_L2);
     if (target == 28) unit = U_ENC;
-    if (target == 29) unit = U_L1;
+    if (target == 29 || target == 31 || target == 32 || target == 35) unit = U_L1;
     case (target)
+      31: upset_l1_state(r, 1'b0);
+      32: upset_l1_state(r, 1'b1);
+      33: upset_l2_state(r, 1'b0);
+      34: upset_l2_state(r, 1'b1);
+      35: `TB_FLIP(u_neuron_l1.u_invalid, r)
+      36: `TB_FLIP(u_neuron_l2.u_invalid, r)
       28: `TB_FLIP(u_spike_enc.u_mismatch, r)
       29: `TB_FLIP(u_neuron_l1.u_mismatch, r)
       30: `TB_FLIP(u_neuron_l2.u_mismatch, r)
@@ -994,9 +1042,10 @@ module tb_neural;
     end
     if (a == 0) fail("every layer-1 membrane was zero before the flushes");
 
-    // One copy of a sequencer or tick flag triplet upset at a time while the path runs: every
-    // output as the reference, every beat kept, and one mismatch pulse per upset
-    $display("neural: sequencer and tick flag upsets at cycle %0d", cyc);
+    // One copy of a sequencer, tick flag, neuron state or invalid flag triplet upset at a time
+    // while the path runs: every output and membrane as the reference, every beat kept, and one
+    // mismatch pulse per upset
+    $display("neural: sequencer, tick flag and neuron state upsets at cycle %0d", cyc);
     begin
       int beats_before[3];
       int mismatch_before[3];

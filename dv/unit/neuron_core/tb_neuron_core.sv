@@ -80,11 +80,16 @@ module tb_neuron_core;
       .mismatch_o      (mismatch)
   );
 
-  // No upset is injected here, so no triplet may disagree
+  // Count mismatch cycles apart from the cycles of the state upsets
   int mismatch_cycles = 0;
+  int upset_hits = 0;
+  bit upset_cycle[int];
 
   always @(posedge clk) begin
-    if (rst_n && mismatch) mismatch_cycles++;
+    if (rst_n && mismatch) begin
+      if (upset_cycle.exists(cyc)) upset_hits++;
+      else mismatch_cycles++;
+    end
   end
 
   // Seeded generator
@@ -369,6 +374,41 @@ module tb_neuron_core;
     mem_write(j & 3, j >> 2, word);
   endtask
 
+  // Flip one bit of one copy of a neuron's membrane or refractory triplet
+`define TB_FLIP_STATE(n, field, copy, b) \
+    case (copy) \
+      0: dut.g_neuron[n].u_update.field.copy0_reg[b] = ~dut.g_neuron[n].u_update.field.copy0_reg[b]; \
+      1: dut.g_neuron[n].u_update.field.copy1_reg[b] = ~dut.g_neuron[n].u_update.field.copy1_reg[b]; \
+      default: \
+        dut.g_neuron[n].u_update.field.copy2_reg[b] = ~dut.g_neuron[n].u_update.field.copy2_reg[b]; \
+    endcase
+
+  task automatic flip_state(int n, bit refractory, int copy, int b);
+    if (refractory) begin
+      case (n)
+        0: `TB_FLIP_STATE(0, u_refractory, copy, b % `TK_REFR_W)
+        1: `TB_FLIP_STATE(1, u_refractory, copy, b % `TK_REFR_W)
+        2: `TB_FLIP_STATE(2, u_refractory, copy, b % `TK_REFR_W)
+        3: `TB_FLIP_STATE(3, u_refractory, copy, b % `TK_REFR_W)
+        4: `TB_FLIP_STATE(4, u_refractory, copy, b % `TK_REFR_W)
+        5: `TB_FLIP_STATE(5, u_refractory, copy, b % `TK_REFR_W)
+        6: `TB_FLIP_STATE(6, u_refractory, copy, b % `TK_REFR_W)
+        default: `TB_FLIP_STATE(7, u_refractory, copy, b % `TK_REFR_W)
+      endcase
+    end else begin
+      case (n)
+        0: `TB_FLIP_STATE(0, u_membrane, copy, b % `TK_MEMBRANE_W)
+        1: `TB_FLIP_STATE(1, u_membrane, copy, b % `TK_MEMBRANE_W)
+        2: `TB_FLIP_STATE(2, u_membrane, copy, b % `TK_MEMBRANE_W)
+        3: `TB_FLIP_STATE(3, u_membrane, copy, b % `TK_MEMBRANE_W)
+        4: `TB_FLIP_STATE(4, u_membrane, copy, b % `TK_MEMBRANE_W)
+        5: `TB_FLIP_STATE(5, u_membrane, copy, b % `TK_MEMBRANE_W)
+        6: `TB_FLIP_STATE(6, u_membrane, copy, b % `TK_MEMBRANE_W)
+        default: `TB_FLIP_STATE(7, u_membrane, copy, b % `TK_MEMBRANE_W)
+      endcase
+    end
+  endtask
+
   initial begin
     int k;
     int j;
@@ -512,9 +552,30 @@ module tb_neuron_core;
     end
     run_ticks(4);
 
+    // Membrane and refractory upsets during traffic, some in the update cycle: outputs and
+    // membranes as the reference, and the mismatch output high in exactly the flip cycles
+    $display("neuron_core: membrane and refractory upsets at cycle %0d", cyc);
+    set_cfg(120, -10, 2, 3);
+    plan_spikes(current_tick(), current_tick() + 140, 40);
+    run_ticks(2);
+    flips = 0;
+    upset_hits = 0;
+    for (int n = 0; n < 192; n++) begin
+      if (n % 4 == 0) wait_phase(4);
+      else repeat (2 + int'(rnd() % 9)) next_cycle();
+      flip_state(n % N_NPC, (n / N_NPC) % 2 == 1, (n / (2 * N_NPC)) % 3, int'(rnd() % 16));
+      upset_cycle[cyc] = 1'b1;
+      flips++;
+    end
+    run_ticks(3);
+    if (upset_hits != flips) begin
+      errors++;
+      $display("ERROR %0d mismatch cycles at %0d state upsets", upset_hits, flips);
+    end
+
     if (mismatch_cycles != 0) begin
       errors++;
-      $display("ERROR triplet mismatch in %0d cycles without upsets", mismatch_cycles);
+      $display("ERROR triplet mismatch in %0d cycles without an upset", mismatch_cycles);
     end
     if (seen_spike == 0 || seen_refractory == 0) begin
       errors++;
