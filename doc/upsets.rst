@@ -44,6 +44,8 @@ SPIKE          Edge detector, pending counts and spike vectors             The s
 SPIKE          Drop count adder pipeline                                   SPIKE_OVERFLOW off by the dropped hits of one cycle                             No
 L1, L2         Spike latches, gated weights, accumulators, leak and sum    The spikes of the following ticks change without a flag. An error in an         No
                registers, decoded rows, parameter copies, spike outputs    accumulator, leak or sum register at its update is kept in the membrane
+L1, L2         Weight read register, coded copy and write-back word        A row written back with one flipped bit, corrected at its next read, or a       Yes
+                                                                           read-back word corrected by the port decoder
 CFG            Shadow macro output register                                One bit of one read flipped and corrected, counted in CFG_ECC[15:0] or          Yes
                                                                            written back by the scrubber as for a stored upset
 CFG            Uncorrectable flag pair of the shadow read                  None, because the flag is raised only when both flops agree                     Yes
@@ -53,6 +55,28 @@ COUNT          Step check registers of the time tag                        One m
 All            Heartbeat output registers                                  One extra or missing beat. It can time out only a unit whose WD_TIMEOUT is      Yes
                                                                            at most twice its beat interval (HEALTH at the lowest legal value, 64)
 =============  ==========================================================  ==============================================================================  ====
+
+Each readout has a single two-flop synchronizer, and its upset acts on the
+block exactly as a one-cycle glitch on the readout would.
+
+The ``busy_i`` and ``pps_i`` synchronizers are three two-flop copies behind a
+bitwise vote (``tk_sync_vote``). One upset in any of their six flops is
+outvoted, so it gives no false busy level and no false PPS edge. The copies are
+not refreshed from the vote, but every flop reloads from the input or the flop
+before it, so an upset leaves its copy within two cycles. The latency stays
+two cycles. When an input edge meets the clock edge, each copy can resolve it
+one cycle early or late on its own, and the vote then takes the edge in one of
+those two cycles, as a single synchronizer would. Because such a disagreement
+is legal, the copies report no mismatch and add nothing to UPSET_COUNT.
+
+Upsets in two copies of one triplet, or two bits of one SEC-DED word, are
+outside the bar. The specification gives the residual limit of each stored
+set: two upsets in one shadow word within one scrub sweep lead to a safe load,
+two in one weight row within one scrub period mark the row uncorrectable and
+raise WEIGHT_ECC, and two in one copy-pipeline triplet in one cycle can load a
+wrong active word that CFG_CRC, taken from the read-back, does not see. Two
+upsets in one queued message word send that word undefined, with QUEUE_UNCORR
+set in the message.
 
 Neuron state
 ------------
@@ -94,27 +118,30 @@ in one of its registers in the cycles that feed an update writes a wrong
 value into the voted membrane. Such an error decays only through the leak,
 and never below 2^k, so it keeps the neural path in the blocking known issue.
 
-Each readout has a single two-flop synchronizer, and its upset acts on the
-block exactly as a one-cycle glitch on the readout would.
+Weight write-back and read-back
+-------------------------------
 
-The ``busy_i`` and ``pps_i`` synchronizers are three two-flop copies behind a
-bitwise vote (``tk_sync_vote``). One upset in any of their six flops is
-outvoted, so it gives no false busy level and no false PPS edge. The copies are
-not refreshed from the vote, but every flop reloads from the input or the flop
-before it, so an upset leaves its copy within two cycles. The latency stays
-two cycles. When an input edge meets the clock edge, each copy can resolve it
-one cycle early or late on its own, and the vote then takes the edge in one of
-those two cycles, as a single synchronizer would. Because such a disagreement
-is legal, the copies report no mismatch and add nothing to UPSET_COUNT.
+Each weight bank registers the macro output (``read_reg``) and decodes it into
+two registers. The decoded row (``data_reg``) feeds only the weight gates of
+the datapath. The coded copy (``code_reg``) holds the encode of the decoded
+row, or the word as read when it is uncorrectable. The scrub write-back and
+the host read-back are both taken from the coded copy, and the weight port
+decodes the read-back after its own triplet (``u_port.u_rdata``, which holds
+the 63-bit code word). NN_WSTATUS is still taken from the triplicated
+flags of the bank, because the copy of a corrected row is clean. An
+uncorrectable word is never written back, and its read-back returns the
+decoded bits of the word as read, with NN_WSTATUS[1] set.
 
-Upsets in two copies of one triplet, or two bits of one SEC-DED word, are
-outside the bar. The specification gives the residual limit of each stored
-set: two upsets in one shadow word within one scrub sweep lead to a safe load,
-two in one weight row within one scrub period mark the row uncorrectable and
-raise WEIGHT_ECC, and two in one copy-pipeline triplet in one cycle can load a
-wrong active word that CFG_CRC, taken from the read-back, does not see. Two
-upsets in one queued message word send that word undefined, with QUEUE_UNCORR
-set in the message.
+An upset of the decoded row therefore changes the sums of one tick, as a
+noise spike would, and never reaches the memory or NN_RDATA. An upset of the
+coded copy in the cycle it is taken gives a write-back word with one wrong
+bit, which is corrected and counted at the next read of the row one tick
+later, or a read-back word that the port decoder corrects. A second upset in
+that stored row before its next read makes it uncorrectable, which is the
+residual limit of the weight rows. The coded copy is loaded in the same cycle
+as the decoded row, from the registered macro output, so the encoder follows
+the decoder on the path from ``read_reg`` and the macro output still meets
+a register before any logic.
 
 How it is tested
 ----------------

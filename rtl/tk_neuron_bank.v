@@ -14,6 +14,7 @@ module tk_neuron_bank #(
     input host_go_i,
     input [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] host_code_i,
     output [`TK_ROW_DATA_W-1:0] data_o,
+    output [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] code_o,
     output single_o,
     output double_o,
     output row_marked_o,
@@ -80,6 +81,37 @@ module tk_neuron_bank #(
     end
   end
 
+  // Keep a coded copy of the row beside the decoded one. The write-back and the host read are
+  // taken from it, so one upset of the decoded register cannot reach the memory or NN_RDATA.
+  // An uncorrectable word is kept as read, which the write-back never takes.
+  wire [CODE_W-1:0] clean_code;
+  wire [CODE_W-1:0] zero_code;
+  reg [CODE_W-1:0] code_reg;
+
+  tk_secded_enc #(
+      .DATA_W(DW)
+  ) u_enc_read (
+      .data_i(dec_data),
+      .code_o(clean_code)
+  );
+
+  tk_secded_enc #(
+      .DATA_W(DW)
+  ) u_enc_zero (
+      .data_i({DW{1'b0}}),
+      .code_o(zero_code)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_reg <= zero_code;
+    end else if (dec_double) begin
+      code_reg <= read_reg;
+    end else begin
+      code_reg <= clean_code;
+    end
+  end
+
   // Triplicate the correctable flag, because an upset would count a false correction
   wire single_reg;
   wire single_mismatch;
@@ -109,24 +141,6 @@ module tk_neuron_bank #(
       .d_i       (dec_double && !init_i),
       .q_o       (double_reg),
       .mismatch_o(double_mismatch)
-  );
-
-  // Re-encode the corrected row for write-back
-  wire [CODE_W-1:0] fixed_code;
-  wire [CODE_W-1:0] zero_code;
-
-  tk_secded_enc #(
-      .DATA_W(DW)
-  ) u_enc_fixed (
-      .data_i(data_reg),
-      .code_o(fixed_code)
-  );
-
-  tk_secded_enc #(
-      .DATA_W(DW)
-  ) u_enc_zero (
-      .data_i({DW{1'b0}}),
-      .code_o(zero_code)
   );
 
   // Uncorrectable row marks
@@ -199,7 +213,7 @@ module tk_neuron_bank #(
 
   always @(posedge clk) begin
     if (scrub_load) begin
-      scrub_code_reg <= fixed_code;
+      scrub_code_reg <= code_reg;
     end
   end
 
@@ -281,6 +295,7 @@ module tk_neuron_bank #(
   wire unused_top = ram_rdata[`TK_ROW_W-1];
 
   assign data_o = data_reg;
+  assign code_o = code_reg;
   assign single_o = single_reg;
   assign double_o = double_reg;
   assign row_marked_o = row_marked;

@@ -21,7 +21,7 @@ module tk_neuron_core #(
     input host_go_i,
     input [$clog2(`TK_L1_MACROS)-1:0] host_bank_i,
     input [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] host_code_i,
-    output [`TK_ROW_DATA_W-1:0] rd_data_o,
+    output [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] rd_code_o,
     output rd_single_o,
     output rd_double_o,
     output [N_NPC-1:0] spikes_o,
@@ -80,6 +80,7 @@ module tk_neuron_core #(
 
   // Weight banks, row j in bank j[1:0] at slot j[5:2]
   wire [`TK_ROW_DATA_W-1:0] bank_data[0:NB-1];
+  wire [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] bank_code[0:NB-1];
   wire [NB-1:0] bank_single;
   wire [NB-1:0] bank_double;
   wire [NB-1:0] bank_row_marked;
@@ -108,6 +109,7 @@ module tk_neuron_core #(
           .host_go_i   (host_go_i && (host_bank_i == m)),
           .host_code_i (host_code_i),
           .data_o      (bank_data[m]),
+          .code_o      (bank_code[m]),
           .single_o    (bank_single[m]),
           .double_o    (bank_double[m]),
           .row_marked_o(bank_row_marked[m]),
@@ -203,7 +205,7 @@ module tk_neuron_core #(
   endgenerate
 
   // Host read of the addressed bank
-  assign rd_data_o = bank_data[host_bank_i];
+  assign rd_code_o = bank_code[host_bank_i];
   assign rd_single_o = bank_single[host_bank_i];
   assign rd_double_o = bank_double[host_bank_i];
 

@@ -198,10 +198,10 @@ module tk_neuron_l1 #(
   wire [`TK_WADDR_IDX_W-1:0] host_idx;
   wire [`TK_WADDR_ROW_W-1:0] host_row;
   wire [CODE_W-1:0] host_code;
-  wire [`TK_ROW_DATA_W-1:0] core_rd_data[0:N_CORES-1];
+  wire [CODE_W-1:0] core_rd_code[0:N_CORES-1];
   wire [N_CORES-1:0] core_rd_single;
   wire [N_CORES-1:0] core_rd_double;
-  reg [`TK_ROW_DATA_W-1:0] rd_data;
+  reg [CODE_W-1:0] rd_code;
   reg rd_single;
   reg rd_double;
   wire port_mismatch;
@@ -209,12 +209,12 @@ module tk_neuron_l1 #(
 
   // Select the addressed core for a host read
   always @* begin
-    rd_data   = {`TK_ROW_DATA_W{1'b0}};
+    rd_code   = {CODE_W{1'b0}};
     rd_single = 1'b0;
     rd_double = 1'b0;
     for (r = 0; r < N_CORES; r = r + 1) begin
       if (host_idx == r[`TK_WADDR_IDX_W-1:0]) begin
-        rd_data   = core_rd_data[r];
+        rd_code   = core_rd_code[r];
         rd_single = core_rd_single[r];
         rd_double = core_rd_double[r];
       end
@@ -246,7 +246,7 @@ module tk_neuron_l1 #(
       .host_idx_o (host_idx),
       .host_row_o (host_row),
       .host_code_o(host_code),
-      .rd_data_i  (rd_data),
+      .rd_code_i  (rd_code),
       .rd_single_i(rd_single),
       .rd_double_i(rd_double),
       .mismatch_o (port_mismatch)
@@ -282,7 +282,7 @@ module tk_neuron_l1 #(
           .host_go_i       (host_go && (host_idx == c)),
           .host_bank_i     (host_row[1:0]),
           .host_code_i     (host_code),
-          .rd_data_o       (core_rd_data[c]),
+          .rd_code_o       (core_rd_code[c]),
           .rd_single_o     (core_rd_single[c]),
           .rd_double_o     (core_rd_double[c]),
           .spikes_o        (l1_spikes_o[c*N_NPC+:N_NPC]),

@@ -181,10 +181,10 @@ module tk_neuron_l2 #(
   wire [`TK_WADDR_IDX_W-1:0] host_idx;
   wire [`TK_WADDR_ROW_W-1:0] host_row;
   wire [CODE_W-1:0] host_code;
-  wire [`TK_ROW_DATA_W-1:0] out_rd_data[0:N_OUT-1];
+  wire [CODE_W-1:0] out_rd_code[0:N_OUT-1];
   wire [N_OUT-1:0] out_rd_single;
   wire [N_OUT-1:0] out_rd_double;
-  reg [`TK_ROW_DATA_W-1:0] rd_data;
+  reg [CODE_W-1:0] rd_code;
   reg rd_single;
   reg rd_double;
   wire port_mismatch;
@@ -192,12 +192,12 @@ module tk_neuron_l2 #(
 
   // Select the addressed output neuron for a host read
   always @* begin
-    rd_data   = {`TK_ROW_DATA_W{1'b0}};
+    rd_code   = {CODE_W{1'b0}};
     rd_single = 1'b0;
     rd_double = 1'b0;
     for (r = 0; r < N_OUT; r = r + 1) begin
       if (host_idx == r[`TK_WADDR_IDX_W-1:0]) begin
-        rd_data   = out_rd_data[r];
+        rd_code   = out_rd_code[r];
         rd_single = out_rd_single[r];
         rd_double = out_rd_double[r];
       end
@@ -229,7 +229,7 @@ module tk_neuron_l2 #(
       .host_idx_o (host_idx),
       .host_row_o (host_row),
       .host_code_o(host_code),
-      .rd_data_i  (rd_data),
+      .rd_code_i  (rd_code),
       .rd_single_i(rd_single),
       .rd_double_i(rd_double),
       .mismatch_o (port_mismatch)
@@ -265,7 +265,7 @@ module tk_neuron_l2 #(
           .cfg_refractory_i(cfg_refractory_i),
           .host_go_i       (host_go && (host_idx == n)),
           .host_code_i     (host_code),
-          .rd_data_o       (out_rd_data[n]),
+          .rd_code_o       (out_rd_code[n]),
           .rd_single_o     (out_rd_single[n]),
           .rd_double_o     (out_rd_double[n]),
           .spike_o         (out_spike[n]),

@@ -20,7 +20,7 @@ module tk_neuron_out #(
     input [`TK_REFR_W-1:0] cfg_refractory_i,
     input host_go_i,
     input [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] host_code_i,
-    output [`TK_ROW_DATA_W-1:0] rd_data_o,
+    output [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] rd_code_o,
     output rd_single_o,
     output rd_double_o,
     output spike_o,
@@ -69,6 +69,7 @@ module tk_neuron_out #(
   wire update = (phase == PHASE_UPDATE);
 
   wire [`TK_ROW_DATA_W-1:0] bank_data;
+  wire [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] bank_code;
   wire bank_single;
   wire bank_double;
   wire bank_row_marked;
@@ -85,6 +86,7 @@ module tk_neuron_out #(
       .host_go_i   (host_go_i),
       .host_code_i (host_code_i),
       .data_o      (bank_data),
+      .code_o      (bank_code),
       .single_o    (bank_single),
       .double_o    (bank_double),
       .row_marked_o(bank_row_marked),
@@ -188,7 +190,7 @@ module tk_neuron_out #(
       .mismatch_o  (update_mismatch)
   );
 
-  assign rd_data_o = bank_data;
+  assign rd_code_o = bank_code;
   assign rd_single_o = bank_single;
   assign rd_double_o = bank_double;
   assign uncorr_o = bank_double && row_used;

@@ -27,7 +27,7 @@ module tk_weight_port #(
     output [`TK_WADDR_IDX_W-1:0] host_idx_o,
     output [`TK_WADDR_ROW_W-1:0] host_row_o,
     output [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] host_code_o,
-    input [`TK_ROW_DATA_W-1:0] rd_data_i,
+    input [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] rd_code_i,
     input rd_single_i,
     input rd_double_i,
     output mismatch_o
@@ -54,7 +54,7 @@ module tk_weight_port #(
   wire [IW-1:0] idx_reg;
   wire [RW-1:0] row_reg;
   reg [CODE_W-1:0] code_reg;
-  wire [DW-1:0] rdata_reg;
+  wire [CODE_W-1:0] rdata_reg;
   wire [1:0] status_reg;
 
   // Slot of the addressed row and its phases
@@ -140,18 +140,20 @@ module tk_weight_port #(
     end
   end
 
-  // Read data as corrected in the compute slot. Data and status are triplicated, because an
-  // upset would return a wrong row for every poll of the last read.
+  // Read code word and status as corrected in the compute slot, triplicated, because an upset
+  // would return a wrong row for every poll of the last read. The code word is the bank's coded
+  // copy and is decoded here, so an upset of the bank's decoded row never reaches NN_RDATA.
+  // The status comes from the bank's flags, as the copy of a corrected row is clean.
   wire rdata_mismatch;
   wire status_mismatch;
 
   tk_tmr_reg #(
-      .WIDTH(DW)
+      .WIDTH(CODE_W)
   ) u_rdata (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (capture),
-      .d_i       (rd_data_i),
+      .d_i       (rd_code_i),
       .q_o       (rdata_reg),
       .mismatch_o(rdata_mismatch)
   );
@@ -166,6 +168,23 @@ module tk_weight_port #(
       .q_o       (status_reg),
       .mismatch_o(status_mismatch)
   );
+
+  // Decode the read-back at the port
+  wire [DW-1:0] rdata;
+  wire rdata_single;
+  wire rdata_double;
+
+  tk_secded_dec #(
+      .DATA_W(DW)
+  ) u_dec (
+      .code_i      (rdata_reg),
+      .data_o      (rdata),
+      .single_err_o(rdata_single),
+      .double_err_o(rdata_double)
+  );
+
+  // The read code is clean unless the row was uncorrectable, which the status already gives
+  wire unused_flags = &{1'b0, rdata_single, rdata_double};
 
   // Gather the triplet mismatches. The gathering register is a triplet
   // too, so an upset in it is counted once like any other.
@@ -185,7 +204,7 @@ module tk_weight_port #(
 
   assign wt_ack_o = (state_reg == ST_ACK);
   assign wt_err_o = (state_reg == ST_ACK) && refused;
-  assign wt_rdata_o = rdata_reg;
+  assign wt_rdata_o = rdata;
   assign wt_status_o = status_reg;
   assign host_go_o = go;
   assign host_idx_o = idx_reg;

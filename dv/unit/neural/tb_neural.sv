@@ -621,6 +621,31 @@ module tb_neural;
     endcase
   endtask
 
+  // Decoded row register, write-back load and gate of layer-1 core 2, by bank
+`define TB_L1_BANK(b) u_neuron_l1.g_core[2].u_core.g_bank[b].u_bank
+
+  function automatic bit l1_scrub_load(int b);
+    case (b)
+      0: return `TB_L1_BANK(0).scrub_load;
+      1: return `TB_L1_BANK(1).scrub_load;
+      2: return `TB_L1_BANK(2).scrub_load;
+      default: return `TB_L1_BANK(3).scrub_load;
+    endcase
+  endfunction
+
+  function automatic bit l1_active(int b);
+    return u_neuron_l1.g_core[2].u_core.bank_active[b];
+  endfunction
+
+  task automatic flip_l1_decoded(int b, int bit_index);
+    case (b)
+      0: `TB_L1_BANK(0).data_reg[bit_index] = ~`TB_L1_BANK(0).data_reg[bit_index];
+      1: `TB_L1_BANK(1).data_reg[bit_index] = ~`TB_L1_BANK(1).data_reg[bit_index];
+      2: `TB_L1_BANK(2).data_reg[bit_index] = ~`TB_L1_BANK(2).data_reg[bit_index];
+      default: `TB_L1_BANK(3).data_reg[bit_index] = ~`TB_L1_BANK(3).data_reg[bit_index];
+    endcase
+  endtask
+
   // Flip one bit of one copy of a triplet, chosen by r
 `define TB_FLIP(path, r) \
     case ((r) % 3) \
@@ -1217,6 +1242,93 @@ module tb_neural;
           fail($sformatf("unit %0d: %0d mismatch pulses for %0d read data upsets", u,
                          mismatch_pulses[u] - mismatch_before[u], upsets[u]));
       end
+    end
+
+    // A single-bit weight error, then one weight bit of the decoded row register flipped in the
+    // cycle the corrected row is taken for write-back. The flip is made only while the row is
+    // gated off, so that it cannot change the sums. The row must read back exact and clean, the
+    // outputs follow the reference, each error is counted once and no fault is raised.
+    $display("neural: decoded row upsets at write-back at cycle %0d", cyc);
+    begin
+      int faults_before;
+      int corrected_before;
+      int errors_made;
+      int flips_made;
+      faults_before = fault_pulses;
+      corrected_before = int'(l1_corrected);
+      errors_made = 0;
+      flips_made = 0;
+      for (int t = 0; t < 64 && flips_made < 12; t++) begin
+        int row;
+        int waited;
+        row = int'(rnd() % ROWS);
+        flip_l1(2, row, int'(rnd() % 63));
+        errors_made++;
+        waited = 0;
+        while (!l1_scrub_load(row & 3) && waited < 48) begin
+          next_cycle();
+          waited++;
+        end
+        if (waited >= 48) fail($sformatf("row %0d: no write-back after a single-bit error", row));
+        if (!l1_active(row & 3)) begin
+          flip_l1_decoded(row & 3, `TK_SRC_W + int'(rnd() % (DW - `TK_SRC_W)));
+          flips_made++;
+        end
+        run_ticks(2);
+        wt_access(0, 0, 2, row, '0, err, rdata, status);
+        if (err || rdata !== l1_row[2][row] || status !== 2'b00)
+          fail($sformatf("row %0d after write-back: err %b status %b data %h, expected %h", row,
+                         err, status, rdata, l1_row[2][row]));
+      end
+      if (flips_made < 12) fail($sformatf("only %0d write-back cycles with the row gated off",
+                                          flips_made));
+      if (int'(l1_corrected) - corrected_before != errors_made)
+        fail($sformatf("%0d corrections counted for %0d errors", int'(l1_corrected) -
+                       corrected_before, errors_made));
+      if (fault_pulses != faults_before || l1_invalid != '0)
+        fail($sformatf("write-back upsets: %0d faults, invalid %h", fault_pulses - faults_before,
+                       l1_invalid));
+    end
+
+    // One weight bit of the decoded row register flipped in the cycle a host read takes the row,
+    // half of the rows with a single-bit error: NN_RDATA exact and NN_WSTATUS as the stored word
+    $display("neural: decoded row upsets during host reads at cycle %0d", cyc);
+    begin
+      int flips_made;
+      int bad_reads;
+      flips_made = 0;
+      bad_reads = 0;
+      for (int t = 0; t < 64 && flips_made < 12; t++) begin
+        int row;
+        bit corrupt;
+        row = int'(rnd() % ROWS);
+        corrupt = t % 2 == 1;
+
+        // Start just after the row's compute slot, so the capture is its first read after the flip
+        while (u_neuron_l1.schedule_reg != 4'(((row >> 2) + 4) % 16)) next_cycle();
+        if (corrupt) flip_l1(2, row, int'(rnd() % 63));
+        fork
+          wt_access(0, 0, 2, row, '0, err, rdata, status);
+          begin
+            int waited;
+            waited = 0;
+            while (!u_neuron_l1.u_port.capture && waited < 100) begin
+              next_cycle();
+              waited++;
+            end
+            if (u_neuron_l1.u_port.capture && !l1_active(row & 3)) begin
+              flip_l1_decoded(row & 3, `TK_SRC_W + int'(rnd() % (DW - `TK_SRC_W)));
+              flips_made++;
+            end
+          end
+        join
+        if (err || rdata !== l1_row[2][row] || status !== {1'b0, corrupt}) bad_reads++;
+        run_ticks(2);
+      end
+      if (flips_made < 12) fail($sformatf("only %0d host reads with the row gated off",
+                                          flips_made));
+      if (bad_reads != 0) fail($sformatf("%0d host reads wrong under decoded row upsets",
+                                         bad_reads));
     end
 
     // Each tick sequencer in turn pushed out of step: its beat stops and its ticks read held

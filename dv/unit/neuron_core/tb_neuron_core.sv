@@ -31,7 +31,7 @@ module tb_neuron_core;
   reg [1:0] host_bank = 2'd0;
   reg [DW-1:0] enc_data = '0;
   wire [CODE_W-1:0] enc_code;
-  wire [DW-1:0] rd_data;
+  wire [CODE_W-1:0] rd_code;
   wire rd_single;
   wire rd_double;
   wire [N_NPC-1:0] spikes;
@@ -69,7 +69,7 @@ module tb_neuron_core;
       .host_go_i       (host_go),
       .host_bank_i     (host_bank),
       .host_code_i     (enc_code),
-      .rd_data_o       (rd_data),
+      .rd_code_o       (rd_code),
       .rd_single_o     (rd_single),
       .rd_double_o     (rd_double),
       .spikes_o        (spikes),
