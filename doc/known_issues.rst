@@ -59,7 +59,7 @@ Implementation
 - KLayout DRC and LVS of the merged GDS have not been run. The rule checks are the router's and the flow's final check.
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
 - In units with macros the equivalence check runs without the synthesis-stage hints, because the stage files leave the macros undefined.
-- The coded copy of each weight bank (an encoder after the row decoder) and the read-back decoder of the weight port were added after the last ``make synth`` and have not been timed. The path starts at the registered macro output, so the macro's clock-to-output is not on it.
+- The coded copy of each weight bank (an encoder after the row decoder), the read-back decoder of the weight port and the paired weight adders of the layer-2 output neurons were added after the last ``make synth`` and have not been timed. The paired adders take one adder level off the layer-2 accumulate path, to which ``make synth`` gave 0.48 ns of slack where the synthesis flow requires 0.5 ns. The coded copy's path starts at the registered macro output, so the macro's clock-to-output is not on it.
 - The upsets of the weight bank's decoded row register at a write-back and during a host read are tested in the ``neural`` unit test only, on layer-1 core 2, because the top-level testbench cannot deposit into plain flops.
 - The input and output delays of the ports (3.10 ns maximum, 0.50 ns minimum) are an assumed budget, because the integrating system has not given one.
 - The testbench's design walk (``dv/tb/tb_vpi.c``) holds 131,072 scopes, so a much larger design would overflow it. Gate-level netlists skip the cells for this reason.

@@ -111,30 +111,44 @@ module tk_neuron_out #(
     end
   endgenerate
 
-  reg [N_NPC*WW-1:0] gated_reg;
+  // Gate the weights and add them in pairs before the register, which takes one adder level
+  // off the accumulate path. N_NPC must be even.
+  localparam N_PAIRS = N_NPC / 2;
+  localparam PAIR_W = WW + 1;
+
+  reg [N_NPC*WW-1:0] gated;
+  reg [N_PAIRS*PAIR_W-1:0] pair_reg;
   integer i;
+
+  always @* begin
+    for (i = 0; i < N_NPC; i = i + 1) begin
+      gated[i*WW+:WW] = (active && core_spikes[i]) ? bank_data[`TK_SRC_W+WW*i+:WW] : {WW{1'b0}};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      gated_reg <= {N_NPC * WW{1'b0}};
+      pair_reg <= {N_PAIRS * PAIR_W{1'b0}};
     end else begin
-      for (i = 0; i < N_NPC; i = i + 1) begin
-        gated_reg[i*WW+:WW] <= (active && core_spikes[i]) ?
-            bank_data[`TK_SRC_W+WW*i+:WW] : {WW{1'b0}};
+      for (i = 0; i < N_PAIRS; i = i + 1) begin
+        pair_reg[i*PAIR_W+:PAIR_W] <=
+            {gated[2*i*WW+WW-1], gated[2*i*WW+:WW]} +
+            {gated[(2*i+1)*WW+WW-1], gated[(2*i+1)*WW+:WW]};
       end
     end
   end
 
   // Sum the row and accumulate
-  reg [ROW_SUM_W-1:0] row_node[0:2*N_NPC-2];
+  reg [ROW_SUM_W-1:0] row_node[0:2*N_PAIRS-2];
   wire [ROW_SUM_W-1:0] row_sum = row_node[0];
 
-  // Add as a balanced tree, leaves at N_NPC - 1 and up
+  // Add as a balanced tree, leaves at N_PAIRS - 1 and up
   always @* begin
-    for (i = 0; i < N_NPC; i = i + 1) begin
-      row_node[N_NPC-1+i] = {{(ROW_SUM_W - WW) {gated_reg[i*WW+WW-1]}}, gated_reg[i*WW+:WW]};
+    for (i = 0; i < N_PAIRS; i = i + 1) begin
+      row_node[N_PAIRS-1+i] = {{(ROW_SUM_W - PAIR_W) {pair_reg[i*PAIR_W+PAIR_W-1]}},
+                               pair_reg[i*PAIR_W+:PAIR_W]};
     end
-    for (i = N_NPC - 2; i >= 0; i = i - 1) begin
+    for (i = N_PAIRS - 2; i >= 0; i = i - 1) begin
       row_node[i] = row_node[2*i+1] + row_node[2*i+2];
     end
   end
