@@ -9,7 +9,7 @@ reports them apart. The entries marked *blocking* keep the block from release.
 Design
 ------
 
-- *Blocking.* Single upsets in the unprotected data pipelines can change a decision, a spike or a count without a flag: the readout synchronizers and filters, the tile and tower delay lines, the stretchers and condition stage, the periodic pulse counter, the link error counters, and the spike encoder and neuron datapaths. ``doc/upsets.rst`` lists each group with its effect, because triplicating the datapaths was not part of this design.
+- *Blocking.* Single upsets in the unprotected data pipelines can change a decision, a spike or a count without a flag: the readout synchronizers and filters, the tile and tower delay lines, the stretchers and condition stage, the periodic pulse counter, the link error counters, the spike encoder, and the neuron datapaths that compute each update (spike latches, gated weights, accumulators, leak and sum registers). The membranes, refractory counts and NN_INVALID flags are triplets, but an upset in the datapath at an update is written into the voted membrane and decays only through the leak. ``doc/upsets.rst`` lists each group with its effect, because triplicating the datapaths was not part of this design.
 - A deadtime count corrupted in all three copies keeps the trigger dead until its watchdog timeout plus 16 cycles, because the trigger holds an illegal state until its local reset.
 - A time tag whose count and cycle field disagree (an upset in two copies) cannot be repaired by a local reset of COUNT, which resets repeatedly until safe mode. Only a global reset recovers it, because the time tag survives local resets.
 - Local resets of COUNT that come more often than the PPS period keep the time tag from re-acquiring PPS while it flywheels, because each reset clears the spacing measurement.
@@ -63,6 +63,8 @@ Implementation
 - KLayout DRC and LVS of the merged GDS have not been run. The rule checks are the router's and the flow's final check.
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
 - In units with macros the equivalence check runs without the synthesis-stage hints, because the stage files leave the macros undefined.
+- The coded copy of each weight bank (an encoder after the row decoder), the read-back decoder of the weight port and the paired weight adders of the layer-2 output neurons were added after the last ``make synth`` and have not been timed. The paired adders take one adder level off the layer-2 accumulate path, to which ``make synth`` gave 0.48 ns of slack where the synthesis flow requires 0.5 ns. The coded copy's path starts at the registered macro output, so the macro's clock-to-output is not on it.
+- The upsets of the weight bank's decoded row register at a write-back and during a host read are tested in the ``neural`` unit test only, on layer-1 core 2, because the top-level testbench cannot deposit into plain flops.
 - The input and output delays of the ports (3.10 ns maximum, 0.50 ns minimum) are an assumed budget, because the integrating system has not given one.
 - The testbench's design walk (``dv/tb/tb_vpi.c``) holds 131,072 scopes, so a much larger design would overflow it. Gate-level netlists skip the cells for this reason.
 - At gate level the netlist shell ties masks, heartbeats and unit resets to idle, so the mask timing, local reset and stuck-state cases cannot run on the netlist.

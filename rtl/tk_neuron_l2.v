@@ -181,10 +181,10 @@ module tk_neuron_l2 #(
   wire [`TK_WADDR_IDX_W-1:0] host_idx;
   wire [`TK_WADDR_ROW_W-1:0] host_row;
   wire [CODE_W-1:0] host_code;
-  wire [`TK_ROW_DATA_W-1:0] out_rd_data[0:N_OUT-1];
+  wire [CODE_W-1:0] out_rd_code[0:N_OUT-1];
   wire [N_OUT-1:0] out_rd_single;
   wire [N_OUT-1:0] out_rd_double;
-  reg [`TK_ROW_DATA_W-1:0] rd_data;
+  reg [CODE_W-1:0] rd_code;
   reg rd_single;
   reg rd_double;
   wire port_mismatch;
@@ -192,12 +192,12 @@ module tk_neuron_l2 #(
 
   // Select the addressed output neuron for a host read
   always @* begin
-    rd_data   = {`TK_ROW_DATA_W{1'b0}};
+    rd_code   = {CODE_W{1'b0}};
     rd_single = 1'b0;
     rd_double = 1'b0;
     for (r = 0; r < N_OUT; r = r + 1) begin
       if (host_idx == r[`TK_WADDR_IDX_W-1:0]) begin
-        rd_data   = out_rd_data[r];
+        rd_code   = out_rd_code[r];
         rd_single = out_rd_single[r];
         rd_double = out_rd_double[r];
       end
@@ -229,7 +229,7 @@ module tk_neuron_l2 #(
       .host_idx_o (host_idx),
       .host_row_o (host_row),
       .host_code_o(host_code),
-      .rd_data_i  (rd_data),
+      .rd_code_i  (rd_code),
       .rd_single_i(rd_single),
       .rd_double_i(rd_double),
       .mismatch_o (port_mismatch)
@@ -265,7 +265,7 @@ module tk_neuron_l2 #(
           .cfg_refractory_i(cfg_refractory_i),
           .host_go_i       (host_go && (host_idx == n)),
           .host_code_i     (host_code),
-          .rd_data_o       (out_rd_data[n]),
+          .rd_code_o       (out_rd_code[n]),
           .rd_single_o     (out_rd_single[n]),
           .rd_double_o     (out_rd_double[n]),
           .spike_o         (out_spike[n]),
@@ -360,22 +360,32 @@ module tk_neuron_l2 #(
   wire valid_reg;
   reg [N_OUT-1:0] spikes_reg;
   wire [`TK_NNF_W-1:0] flags_reg;
-  reg [N_OUT-1:0] invalid_reg;
   wire output_mismatch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      spikes_reg  <= {N_OUT{1'b0}};
-      invalid_reg <= {N_OUT{1'b0}};
-    end else begin
-      invalid_reg <= out_invalid;
-      if (output_slot && !in_step) begin
-        spikes_reg <= {N_OUT{1'b0}};
-      end else if (output_slot) begin
-        spikes_reg <= out_spike;
-      end
+      spikes_reg <= {N_OUT{1'b0}};
+    end else if (output_slot && !in_step) begin
+      spikes_reg <= {N_OUT{1'b0}};
+    end else if (output_slot) begin
+      spikes_reg <= out_spike;
     end
   end
+
+  // Triplicate the NN_INVALID flags, because a host read takes them as they stand
+  wire [N_OUT-1:0] invalid_reg;
+  wire invalid_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(N_OUT)
+  ) u_invalid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (out_invalid),
+      .q_o       (invalid_reg),
+      .mismatch_o(invalid_mismatch)
+  );
 
   tk_tmr_reg #(
       .WIDTH(1 + `TK_NNF_W)
@@ -479,7 +489,7 @@ module tk_neuron_l2 #(
   wire any_mismatch = phase_mismatch || schedule_mismatch || init_mismatch || in_flags_mismatch ||
       tick_in_mismatch || held_mismatch || port_mismatch || (|out_mismatch) || uncorr_mismatch ||
       tick_flags_mismatch || primed_mismatch || output_mismatch || increment_mismatch ||
-      fault_mismatch || corrected_mismatch || uncorrectable_mismatch;
+      fault_mismatch || corrected_mismatch || uncorrectable_mismatch || invalid_mismatch;
   wire tmr_mismatch_reg;
   wire own_mismatch;
 

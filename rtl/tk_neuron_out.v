@@ -20,7 +20,7 @@ module tk_neuron_out #(
     input [`TK_REFR_W-1:0] cfg_refractory_i,
     input host_go_i,
     input [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] host_code_i,
-    output [`TK_ROW_DATA_W-1:0] rd_data_o,
+    output [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] rd_code_o,
     output rd_single_o,
     output rd_double_o,
     output spike_o,
@@ -49,6 +49,7 @@ module tk_neuron_out #(
   wire [SW-1:0] phase;
   wire phase_mismatch;
   wire bank_mismatch;
+  wire update_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(SW)
@@ -68,6 +69,7 @@ module tk_neuron_out #(
   wire update = (phase == PHASE_UPDATE);
 
   wire [`TK_ROW_DATA_W-1:0] bank_data;
+  wire [`TK_ROW_DATA_W+`TK_ROW_CHECK_W-1:0] bank_code;
   wire bank_single;
   wire bank_double;
   wire bank_row_marked;
@@ -84,6 +86,7 @@ module tk_neuron_out #(
       .host_go_i   (host_go_i),
       .host_code_i (host_code_i),
       .data_o      (bank_data),
+      .code_o      (bank_code),
       .single_o    (bank_single),
       .double_o    (bank_double),
       .row_marked_o(bank_row_marked),
@@ -108,30 +111,44 @@ module tk_neuron_out #(
     end
   endgenerate
 
-  reg [N_NPC*WW-1:0] gated_reg;
+  // Gate the weights and add them in pairs before the register, which takes one adder level
+  // off the accumulate path. N_NPC must be even.
+  localparam N_PAIRS = N_NPC / 2;
+  localparam PAIR_W = WW + 1;
+
+  reg [N_NPC*WW-1:0] gated;
+  reg [N_PAIRS*PAIR_W-1:0] pair_reg;
   integer i;
+
+  always @* begin
+    for (i = 0; i < N_NPC; i = i + 1) begin
+      gated[i*WW+:WW] = (active && core_spikes[i]) ? bank_data[`TK_SRC_W+WW*i+:WW] : {WW{1'b0}};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      gated_reg <= {N_NPC * WW{1'b0}};
+      pair_reg <= {N_PAIRS * PAIR_W{1'b0}};
     end else begin
-      for (i = 0; i < N_NPC; i = i + 1) begin
-        gated_reg[i*WW+:WW] <= (active && core_spikes[i]) ?
-            bank_data[`TK_SRC_W+WW*i+:WW] : {WW{1'b0}};
+      for (i = 0; i < N_PAIRS; i = i + 1) begin
+        pair_reg[i*PAIR_W+:PAIR_W] <=
+            {gated[2*i*WW+WW-1], gated[2*i*WW+:WW]} +
+            {gated[(2*i+1)*WW+WW-1], gated[(2*i+1)*WW+:WW]};
       end
     end
   end
 
   // Sum the row and accumulate
-  reg [ROW_SUM_W-1:0] row_node[0:2*N_NPC-2];
+  reg [ROW_SUM_W-1:0] row_node[0:2*N_PAIRS-2];
   wire [ROW_SUM_W-1:0] row_sum = row_node[0];
 
-  // Add as a balanced tree, leaves at N_NPC - 1 and up
+  // Add as a balanced tree, leaves at N_PAIRS - 1 and up
   always @* begin
-    for (i = 0; i < N_NPC; i = i + 1) begin
-      row_node[N_NPC-1+i] = {{(ROW_SUM_W - WW) {gated_reg[i*WW+WW-1]}}, gated_reg[i*WW+:WW]};
+    for (i = 0; i < N_PAIRS; i = i + 1) begin
+      row_node[N_PAIRS-1+i] = {{(ROW_SUM_W - PAIR_W) {pair_reg[i*PAIR_W+PAIR_W-1]}},
+                               pair_reg[i*PAIR_W+:PAIR_W]};
     end
-    for (i = N_NPC - 2; i >= 0; i = i - 1) begin
+    for (i = N_PAIRS - 2; i >= 0; i = i - 1) begin
       row_node[i] = row_node[2*i+1] + row_node[2*i+2];
     end
   end
@@ -183,13 +200,14 @@ module tk_neuron_out #(
       .threshold_i (threshold_reg),
       .reset_i     (reset_value_reg),
       .refractory_i(refractory_reg),
-      .spike_o     (spike_o)
+      .spike_o     (spike_o),
+      .mismatch_o  (update_mismatch)
   );
 
-  assign rd_data_o = bank_data;
+  assign rd_code_o = bank_code;
   assign rd_single_o = bank_single;
   assign rd_double_o = bank_double;
   assign uncorr_o = bank_double && row_used;
-  assign mismatch_o = phase_mismatch || bank_mismatch;
+  assign mismatch_o = phase_mismatch || bank_mismatch || update_mismatch;
 
 endmodule
