@@ -117,10 +117,38 @@ class HealthMonitor:
         self.staged_changes = []
         self._run(runs, pulses)
 
-    def _all_high(self, runs, low, high):
-        starts = [a for a, _ in runs]
-        i = bisect_right(starts, low) - 1
-        return i >= 0 and runs[i][1] >= high
+    def _low_cycles(self, runs):
+        """Intervals of low cycles, in which the level is low and was low in the cycle before.
+
+        A reset cycle counts as high, so the first cycle after the global reset
+        and after each local reset is never a low cycle.
+        """
+        lows = []
+        edge = 0
+        for start, end in runs:
+            if start > edge + 1:
+                lows.append((edge + 1, start))
+            edge = end
+        lows.append((edge + 1, 1 << 62))
+        for reset in self.resets:
+            high = (reset, reset + RESET_LENGTH + 1)
+            cut = []
+            for a, b in lows:
+                if b <= high[0] or a >= high[1]:
+                    cut.append((a, b))
+                    continue
+                if a < high[0]:
+                    cut.append((a, high[0]))
+                if b > high[1]:
+                    cut.append((high[1], b))
+            lows = cut
+        return lows
+
+    def _no_low(self, lows, low, high):
+        """Whether none of the cycles low to high - 1 is a low cycle."""
+        starts = [a for a, _ in lows]
+        i = bisect_right(starts, high - 1) - 1
+        return i < 0 or lows[i][1] <= low
 
     def cfg_at(self, cycle):
         starts = [c for c, _ in self.epochs]
@@ -132,6 +160,7 @@ class HealthMonitor:
 
     def _run(self, runs, pulses):
         sweeps = self.end // SWEEP + 1
+        lows = [self._low_cycles(readout_runs) for readout_runs in runs]
         counter = 0
         fresh = [None] * N_RO
         incomplete = [0] * N_RO
@@ -184,10 +213,10 @@ class HealthMonitor:
                     incomplete[r] = 0
                 self.count[r] = cnt
                 if first:
-                    if not self._all_high(runs[r], since, visit):
+                    if not self._no_low(lows[r], since, visit):
                         self.high_time[r] = 0
                     fresh[r] = None
-                elif visit >= SWEEP and self._all_high(runs[r], visit - SWEEP, visit):
+                elif visit >= SWEEP and self._no_low(lows[r], visit - SWEEP, visit):
                     self.high_time[r] = min(self.high_time[r] + SWEEP, 1 << 24)
                 else:
                     self.high_time[r] = 0
