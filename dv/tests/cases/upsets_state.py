@@ -1,0 +1,179 @@
+# Single upsets into the persistent counters and neuron state
+
+from tkmodel import casekit
+from tkmodel import config as C
+from tkmodel import upsetcount as U
+from tkmodel import watchdog as W
+
+# Name patterns of each group. Every glob must match at least one triplet, so a
+# case fails until its group is built as named.
+GROUPS = {
+    "link_counters": [
+        "*.u_link_rx*.u_crc_count",
+        "*.u_link_rx*.u_sync_count",
+        "*.u_link_rx*.u_seq_count",
+        "*.u_link_rx*.u_loss_count",
+    ],
+    "coinc_period": [
+        "*.u_coinc.u_cond.u_pulse_count",
+        "*.u_coinc.u_cond.u_pulse_flags",
+        "*.u_coinc.u_cond.u_period",
+    ],
+    "spike_drop": ["*.u_spike_enc.u_drop", "*.u_spike_enc.u_drop_groups", "*.u_spike_enc.u_drop_count"],
+    "membranes": [
+        "*.u_neuron_l1.g_core*.u_update.u_membrane",
+        "*.u_neuron_l1.g_core*.u_update.u_refractory",
+        "*.u_neuron_l1.u_invalid",
+        "*.u_neuron_l2.g_out*.u_update.u_membrane",
+        "*.u_neuron_l2.g_out*.u_update.u_refractory",
+        "*.u_neuron_l2.u_invalid",
+    ],
+}
+
+HM_FAST = [(C.HM_WINDOW, 16), (C.HM_HOT_ON, 20), (C.HM_HOT_OFF, 10), (C.HM_STUCK, 2048)]
+ACCESS_BOUND = 64
+
+
+def _pattern(group):
+    return ",".join(GROUPS[group])
+
+
+def _start(stim, words=(), fields=(), weights=False):
+    """Configuration, optional weight set, commit; returns origin and generator."""
+    fields = list(fields)
+    if weights:
+        fields += casekit.core_thresholds(casekit.load_weight_set(stim))
+    origin = casekit.setup(stim, words=words, fields=fields)
+    stim.apb_bound(origin, ACCESS_BOUND)
+    return origin, casekit.generator(stim)
+
+
+def _stream(stim, group, units, start, stop, every, seed):
+    """Upsets into one group, with the upset count of each of its units checked by the testbench."""
+    lead = 8 * len(units) + 64
+    for k, (glob, unit) in enumerate(units):
+        stim.mismatch_mark(start - lead + 8 * k, U.UPSET_COUNT + 4 * unit, 0, 16, glob)
+    stim.upset_named(start, _pattern(group), every, seed)
+    stim.upset_named_off(stop)
+    for k, (glob, unit) in enumerate(units):
+        stim.mismatch_check(stop + 64 + 8 * k, U.UPSET_COUNT + 4 * unit, 0, 16, glob)
+
+
+def _no_fault(stim, masks=True):
+    stim.extra_exp += ["reg %04X 0 FFFF003F" % C.FAULT_STATUS]
+    stim.extra_exp += ["reg %04X 0 80000000" % (C.FAULT_STATUS + 4)]
+    if masks:
+        stim.extra_exp += ["reg %04X 0 FFFF003F" % C.MASKLOG_STATUS]
+
+
+def _physics(gen, start, stop, spacing=300):
+    count = max(1, (stop - start) // spacing)
+    return casekit.mix(gen, start, count, spacing, charged_every=3, jitter=60)
+
+
+def upset_link_counters(stim):
+    """Link error counter upsets while frame errors and lock losses count on every link."""
+    origin, gen = _start(stim)
+    stop = origin + 16000
+    _stream(stim, "link_counters", [("*.u_link_rx*", W.LINK)], origin + 100, stop, 5, 2701)
+    last = _physics(gen, origin + 200, stop, spacing=250)
+
+    # Bad frames on every link in turn, and two outages that drop lock
+    errors = ("crc_err", "seq_err", "sync_err")
+    cycle = origin + 300
+    for k in range(48):
+        link = k % C.N_TOWERS
+        gen.track_frame(link, cycle, 0, 0, 0, 0, error=errors[k % 3])
+        cycle += 290
+    for link, start in ((3, origin + 5000), (10, origin + 11000)):
+        stim.link_off(start, link, start + 200)
+    _no_fault(stim)
+    casekit.finish(stim, last)
+
+
+upset_link_counters.seed = 271
+
+
+def upset_coinc_period(stim):
+    """Periodic pulse counter, restart flag and period upsets, every periodic trigger on its cycle."""
+    origin, gen = _start(stim)
+    period = 700
+
+    # Calibration mode from a timed commit, so that the phase is known
+    write = origin + 200
+    stim.timed_wr(write - 8, C.MODE, 1)
+    stim.timed_wr(write - 4, C.CAL_PERIOD, period)
+    stim.timed_wr(write, C.CTRL, 1)
+    host = casekit.predict(stim).commits[-1]
+    stim.note("host request %d, flush %d" % (host.request, host.flush))
+    start = host.settle_end + 100
+    stop = start + 14000
+    _stream(stim, "coinc_period", [("*.u_coinc.*", W.COINC)], start, stop, 5, 2702)
+    last = _physics(gen, start + 100, stop, spacing=410)
+
+    # A second host commit mid-run, which restarts the phase under the same upsets
+    write = start + 7001
+    stim.timed_wr(write - 4, C.CAL_PERIOD, period + 37)
+    stim.timed_wr(write, C.CTRL, 1)
+    model = casekit.predict(stim)
+    periodic = [ev for ev in model.events if ev.summary >> C.PERIODIC & 1 and ev.klass == C.ACCEPTED]
+    stim.note("%d periodic accepts" % len(periodic))
+    if len(periodic) < 15:
+        raise SystemExit("upset_coinc_period: too few periodic triggers")
+    for commit in [c for c in model.commits if c.host][-1:]:
+        casekit.snap_edges(stim, commit)
+    _no_fault(stim)
+    casekit.finish(stim, max(last, stop))
+
+
+upset_coinc_period.seed = 272
+
+
+def upset_spike_drop(stim):
+    """Drop-count pipeline upsets while a tile storm overflows the spike queue."""
+    storm_tiles = (0, 16, 32)
+    fields = [(C.HM_CTRL, 0, 1, 0)]
+    for tile in storm_tiles:
+        fields += [(C.TILE + 8 * tile, 0, 4, 1), (C.TILE + 8 * tile, 4, 6, 0)]
+        fields += [(C.TILE + 8 * tile, 16, 4, 1), (C.TILE + 8 * tile, 20, 6, 0)]
+    origin, gen = _start(stim, fields=fields, weights=True)
+    start = origin + 200
+    stop = start + 6000
+    _stream(stim, "spike_drop", [("*.u_spike_enc.*", W.SPIKE)], start, stop + 200, 3, 2703)
+    for tile in storm_tiles:
+        gen.chatter(2 * tile, start, stop)
+        gen.chatter(2 * tile + 1, start, stop)
+    cycle = origin + 100
+    while cycle < stop + 1500:
+        gen.gamma(int(gen.rng.integers(1, 16)), cycle, energy=150.0)
+        cycle += 211
+    model = casekit.predict(stim)
+    stim.note("%d spike hits dropped" % model.dropped)
+    if model.dropped < 100:
+        raise SystemExit("upset_spike_drop: the storm does not overflow the queue")
+    casekit.finish(stim, cycle)
+
+
+upset_spike_drop.seed = 273
+
+
+def upset_membranes(stim):
+    """Layer 1 and layer 2 membrane, refractory count and invalid flag upsets while events pass."""
+    origin, gen = _start(stim, weights=True)
+    stop = origin + 16000
+    units = [("*.u_neuron_l1.*", W.L1), ("*.u_neuron_l2.*", W.L2)]
+    _stream(stim, "membranes", units, origin + 100, stop, 5, 2704)
+    last = _physics(gen, origin + 200, stop, spacing=97)
+    _no_fault(stim)
+    casekit.finish(stim, last)
+
+
+upset_membranes.seed = 274
+
+
+CASES = {
+    "upset_link_counters": upset_link_counters,
+    "upset_coinc_period": upset_coinc_period,
+    "upset_spike_drop": upset_spike_drop,
+    "upset_membranes": upset_membranes,
+}
