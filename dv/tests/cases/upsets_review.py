@@ -240,7 +240,7 @@ upset_rate_ecc.seed = 284
 
 
 def upset_flight_ecc(stim):
-    """Every in-flight slot flipped once while three events wait at the longest latency."""
+    """Every in-flight slot flipped once while three events wait at the longest latency, each counted once."""
     origin, gen = _start(stim, words=[(C.LATENCY, 255)])
 
     # Three gammas 20 cycles apart, then nothing until they are decided
@@ -261,8 +261,8 @@ def upset_flight_ecc(stim):
         raise SystemExit("upset_flight_ecc: the flips do not fall between the first and second head cycles")
     stim.note("events at %s, flips %d to %d, second head at %d" % ([ev.t0 for ev in events], first, first + FLIGHT_DEPTH - 1, second_head))
 
-    # The first event waits at the head from t0 + W + 3, so only the two behind it count
-    stim.extra_exp += ["reg %04X 2 FFFFFFFF" % FLIGHT_ECC_COUNT]
+    # The head entry is decoded for as long as it waits, so the first event counts as well
+    stim.extra_exp += ["reg %04X %X FFFFFFFF" % (FLIGHT_ECC_COUNT, len(events))]
     _no_fault(stim)
     last = casekit.mix(gen, events[-1].t0 + 600, 10, 400, charged_every=3)
     casekit.finish(stim, last)
