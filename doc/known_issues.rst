@@ -31,6 +31,11 @@ Verification
 - No 32-bit event or class counter wraps in simulation time, because that takes 2^32 events. Counter wrap is tested by near-wrap values written into all three copies in the ``counters`` unit test, and ``tb_counter_wrap`` wraps the 16-bit time base and the prescale counts.
 - The mutant equivalence proofs run at the proof size. Rows whose text occurs more than once in their file (M05, M08, M14) are found by their line number alone, so an edit above them must correct that number. The draw can pick a line inside a constant function, which makes a weak mutant.
 - The top-level upset cases reach only triplet copies and memory arrays, because the testbench cannot deposit into plain flops under Verilator. The unprotected groups of ``doc/upsets.rst`` and the coded words of the message queue, a register array, are therefore not upset at the top level. The queue words are flipped in the ``evt_out_upset`` unit test.
+- The cases of ``dv/tests/cases/upsets_state.py`` and ``upsets_review.py`` and ``tb_stuck_short_lows`` fail on this RTL and are listed in ``dv/known_failures.txt``. Each one needs the hardening that it tests: triplets for the link error counters, the periodic pulse, the spike drop count, the neuron state, the flop behind TMR_MISMATCH and the rate memory's write side, the log walk, the corrected-error counts and the rule that only a low of two cycles restarts the high time. With that hardening built they passed in the team's simulator, except ``tb_upset_log_walk``, which passed its own checks there only with the watchdog reset window one cycle wider (see the next entry). None of them has run in Verilator on the hardened RTL.
+- In the team's simulator the heartbeat hooks act one cycle early, so a forced COUNT reset starts one cycle before the model's cycle and the triplet checker of its watchdog fires. Cases with ``hb`` lines are therefore run in Verilator only.
+- The decoded row register of a weight bank and its coded copy are plain flops, which the testbench cannot reach, so the upsets of design review rows on the weight write-back and the host read-back are tested in the ``neural`` unit test only.
+- QUEUE_ECC_COUNT has no top-level case, because the message queue is a register array that the testbench cannot reach.
+- ``tb_upset_flight_ecc`` expects a flip of the stored entry of the event waiting at the head to count, as the specification's rule that an entry counts once however long it waits at the head implies. The specification does not say so outright.
 - The long upset runs (``tb_upset_100k`` and ``tb_upset_2M``) check decisions, messages, counters, read-backs and PREADY, but not UPSET_COUNT, because the testbench does not count their upsets by unit group. The shorter ``tb_upset_*`` cases check every group's count.
 - The coincidence unit, trigger, link group, counters, event output and input conditioner gather their triplet mismatches without a register, so ``tb_upset_mismatch`` flips the mismatch triplets of the configuration unit, health monitor, spike encoder, both neuron layers and fault manager only.
 - ``python3 dv/mutants/mutants.py draw --add --count 1`` without ``--kind`` appends every candidate line of the control half, because a count of 0 in the split is taken as no limit. Single rows are drawn with ``--kind data`` or ``--kind control``.
