@@ -742,7 +742,8 @@ class Model:
         stim = self.stim
         busy = []
         level = 0
-        for cycle, value in stim.busy:
+        # Take the busy levels in cycle order, as the testbench drives them, so overlapping spans end at the first low
+        for cycle, value in sorted(stim.busy, key=lambda change: change[0]):
             if value and not level:
                 busy_start = cycle + 3
             elif level and not value:
