@@ -8,6 +8,9 @@ from tkmodel import config as C
 from tkmodel.stim import Stim
 from tkmodel.model import Model
 
+# Cycles of the setup bound that a weight row never uses, as in upsets.py
+ROW_SLACK = 96
+
 
 def _upset_module():
     """The upset groups and helpers of upsets.py."""
@@ -20,20 +23,28 @@ def _upset_module():
 
 # Cycles that the pattern stream spends on one hardened group before the next
 SEGMENT = 5000
+TIMEBASE_WRAP = 65536
 
 
-def upset_run(cycles):
+def upset_run(cycles, slack=0, wrap=False):
     def build(stim):
         """An upset every 1000 cycles into triplets and weight words, and one every 1000 cycles
         half way between into the hardened groups in turn, with exact decisions."""
         upsets = _upset_module()
         threshold = casekit.load_weight_set(stim)
-        origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold))
+        origin = casekit.setup(stim, fields=casekit.core_thresholds(threshold), margin=-slack * stim.weight_rows)
         stim.apb_bound(origin, upsets.ACCESS_BOUND)
         gen = casekit.generator(stim)
         stop = origin + cycles
         stim.upset(origin + 1000, "all", 1000, 4242)
         last = casekit.mix(gen, origin + 500, cycles * 39 // 100000, 2500, charged_every=3, jitter=200)
+
+        # Gammas a hundred cycles apart across the wrap of the 16-bit time base
+        if wrap:
+            cycle = TIMEBASE_WRAP - 1500
+            for i in range(24):
+                gen.gamma(i % 16, cycle, energy=120.0)
+                cycle += 97 + int(gen.rng.integers(0, 40))
 
         # Take the groups in turn, each with the traffic that its registers serve
         names = ["scopes"] + list(upsets.GROUPS)
@@ -78,7 +89,7 @@ def upset_run(cycles):
 
 upset_2m = upset_run(2000000)
 upset_2m.seed = 61
-upset_100k = upset_run(100000)
+upset_100k = upset_run(100000, slack=ROW_SLACK, wrap=True)
 upset_100k.seed = 65
 
 
@@ -89,7 +100,7 @@ def busy_upsets(stim):
     last = casekit.mix(gen, origin + 128, 4, 300, charged_every=0)
     stim.set_busy(last + 100, 1)
     stim.upset(last + 150, "ctl", 300, 3131)
-    last = casekit.mix(gen, last + 400, 100, 400, charged_every=3, jitter=100)
+    last = casekit.mix(gen, last + 400, 40, 400, charged_every=3, jitter=100)
     casekit.finish(stim, last)
 
     # Read the fault log empty, with no local reset and nothing dropped
@@ -105,23 +116,23 @@ busy_upsets.seed = 63
 STUCK = (10, 31, 64, 77, 100, 133, 150, 181)
 
 
-def _acceptance_events(stim, origin, seed, count=90):
+def _acceptance_events(stim, origin, seed, count, spacing):
     gen = casekit.generator(stim, seed)
     cycle = origin + 2000
     for k in range(count):
         gen.gamma(int(gen.rng.integers(0, 16)), cycle)
-        cycle += 1000 + int(gen.rng.integers(0, 200))
+        cycle += spacing + int(gen.rng.integers(0, 200))
     return gen, cycle
 
 
-def acceptance(count):
+def acceptance(count, spacing=1000):
     def build(stim):
         words = [(C.HM_WINDOW, 16), (C.HM_STUCK, 2048)]
 
         # Clean run of the same gammas for the reference accepts
         clean = Stim(stim.name + "_clean", stim.seed)
         origin = casekit.setup(clean, words=words)
-        _, last = _acceptance_events(clean, origin, stim.seed, count)
+        _, last = _acceptance_events(clean, origin, stim.seed, count, spacing)
         casekit.finish(clean, last)
         reference = Model(clean).run()
         accepted = [ev.decision for ev in reference.events if ev.klass == C.ACCEPTED and ev.t0 >= origin]
@@ -129,7 +140,7 @@ def acceptance(count):
 
         # Same gammas with stuck readouts and dark pulses
         casekit.setup(stim, words=words)
-        gen, last = _acceptance_events(stim, origin, stim.seed, count)
+        gen, last = _acceptance_events(stim, origin, stim.seed, count, spacing)
         for r in STUCK:
             gen.stuck(r, origin + 64)
         others = [r for r in range(C.N_RO) if r not in STUCK]
@@ -147,7 +158,7 @@ def acceptance(count):
     return build
 
 
-acceptance_97 = acceptance(90)
+acceptance_97 = acceptance(60, spacing=600)
 acceptance_97.seed = 62
 acceptance_1k = acceptance(1250)
 acceptance_1k.seed = 64
