@@ -32,6 +32,10 @@ Verification
 - Mutant M45 (``seq_host_d = 1'b0;`` at the end of the settle time in ``tk_cfg_commit.v`` made ``1'b1``) survives ``cfg_random``. The flag is set again at the start of every sequence and nothing reads it in IDLE, so the mutant looks equivalent, but no proof has been written and no other test has been run on it.
 - The mutant equivalence proofs run at the proof size. Rows whose text occurs more than once in their file (M05, M08, M14) are found by their line number alone, so an edit above them must correct that number. The draw can pick a line inside a constant function, which makes a weak mutant.
 - The top-level upset cases reach only triplet copies and memory arrays, because the testbench cannot deposit into plain flops under Verilator. The unprotected groups of ``doc/upsets.rst`` and the coded words of the message queue, a register array, are therefore not upset at the top level. The queue words are flipped in the ``evt_out_upset`` unit test.
+- ``tb_stuck_short_lows``, the cases of ``dv/tests/cases/upsets_state.py`` and ``tb_upset_tmr_mismatch`` and ``tb_upset_rate_write`` fail on this RTL and are listed in ``dv/known_failures.txt``. Each one needs the hardening that it tests: triplets for the link error counters, the periodic pulse, the spike drop count, the neuron state, the flop behind TMR_MISMATCH and the rate memory's write side, and the rule that only a low of two cycles restarts the high time. With that hardening built they passed in the team's simulator, and so did ``tb_upset_log_walk``, ``tb_upset_rate_ecc`` and ``tb_upset_flight_ecc`` on the log walk and corrected-error counts of this RTL. ``tb_upset_log_walk`` passed its own checks there only with the watchdog reset window one cycle wider (see the next entry). None of the ten has run in Verilator on the hardened RTL.
+- In the team's simulator the heartbeat hooks act one cycle early, so a forced COUNT reset starts one cycle before the model's cycle and the triplet checker of its watchdog fires. Cases with ``hb`` lines are therefore run in Verilator only.
+- The decoded row register of a weight bank and its coded copy are plain flops, which the testbench cannot reach, so the upsets of design review rows on the weight write-back and the host read-back are tested in the ``neural`` unit test only.
+- QUEUE_ECC_COUNT has no top-level case, because the message queue is a register array that the testbench cannot reach.
 - The long upset runs (``tb_upset_100k`` and ``tb_upset_2M``) check decisions, messages, counters, read-backs and PREADY, but not UPSET_COUNT, because the testbench does not count their upsets by unit group. The shorter ``tb_upset_*`` cases check every group's count.
 - The coincidence unit, trigger, link group, counters, event output and input conditioner gather their triplet mismatches without a register, so ``tb_upset_mismatch`` flips the mismatch triplets of the configuration unit, health monitor, spike encoder, both neuron layers and fault manager only.
 - ``python3 dv/mutants/mutants.py draw --add --count 1`` without ``--kind`` appends every candidate line of the control half, because a count of 0 in the split is taken as no limit. Single rows are drawn with ``--kind data`` or ``--kind control``.
