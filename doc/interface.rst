@@ -179,7 +179,8 @@ the tower is unknown. The first good frame of a hunt does not update the state.
 The receiver counts CRC errors (good sync, bad CRC), sync errors (bad sync
 byte), sequence errors (good sync and CRC, unexpected sequence) and lock losses,
 only while in lock. The counters change with the tower state at F + 10. These
-16-bit counters wrap and are cleared by the link group's local reset. The
+16-bit counters wrap and are cleared by the link group's local reset. They are
+triplicated, so a single upset changes no count. The
 front-end flags in LINK_STATE are those of the last accepted frame.
 
 After a local reset of the link group, a frame counts only if its sync byte
@@ -240,7 +241,8 @@ The periodic pulse is set at cycles f + k * P for k >= 1, where P is CAL_PERIOD
 (0 after reset). A mask-only sequence leaves the pulse's phase alone, so mask
 updates never delay a periodic trigger. With
 CAL_PERIOD = 1 the pulse is a constant level, whose only rise falls in the
-settle time, so it opens no window.
+settle time, so it opens no window. The pulse's count, its restart flags and
+the decoded period are triplicated, so a single upset moves no pulse.
 The pattern match is set while every tower in PATTERN_MASK has a track
 (PATTERN_MASK != 0).
 

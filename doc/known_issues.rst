@@ -9,7 +9,7 @@ reports them apart. The entries marked *blocking* keep the block from release.
 Design
 ------
 
-- *Blocking.* Single upsets in the unprotected data pipelines can change a decision, a spike or a count without a flag: the readout synchronizers and filters, the tile and tower delay lines, the stretchers and condition stage, the periodic pulse counter, the link error counters, and the spike encoder and neuron datapaths. ``doc/upsets.rst`` lists each group with its effect, because triplicating the datapaths was not part of this design.
+- *Blocking.* Single upsets in the unprotected data pipelines can change a decision, a spike or a count without a flag: the readout synchronizers and filters, the tile and tower delay lines, the stretchers and condition stage, and the spike encoder and neuron datapaths. ``doc/upsets.rst`` lists each group with its effect, because triplicating the datapaths was not part of this design.
 - *Blocking.* An upset of the rate memory wrapper's ``bypass_reg`` in the cycle after the memory read of an HM_STATUS access can make that one read return another readout's count, or the count from before the last visit. At a visit the record it feeds is caught by the readout index stored in the record's code.
 - A deadtime count corrupted in all three copies keeps the trigger dead until its watchdog timeout plus 16 cycles, because the trigger holds an illegal state until its local reset.
 - A time tag whose count and cycle field disagree (an upset in two copies) cannot be repaired by a local reset of COUNT, which resets repeatedly until safe mode. Only a global reset recovers it, because the time tag survives local resets.

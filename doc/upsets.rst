@@ -19,6 +19,32 @@ decision or count without a flag in that event's message. The last column
 says whether a group meets it. Every group that does not is listed in the
 known issues as blocking the release.
 
+Link error counts and periodic pulse
+------------------------------------
+
+These groups keep an error for far longer than their pipeline's depth, so they
+are held in triplets of their own. Each counter steps from its voted value, and
+the decoded period reloads from the active set in every cycle. A mismatch of
+these triplets counts in the UPSET_COUNT group of its unit (LINK or COINC), as
+that of the unit's other triplets does. The instances are given below by their
+path under ``tk_top``.
+
+======  ============================  ===================================================  ===========================================================
+Unit    Group                         Instances                                            Residual limit
+======  ============================  ===================================================  ===========================================================
+LINK    CRC error count               ``g_link[*].u_link_rx.u_crc_count``                  Two upsets of one bit in two copies within one cycle leave
+                                                                                           the count wrong until the link group is reset
+LINK    Sync error count              ``g_link[*].u_link_rx.u_sync_count``                 As the CRC error count
+LINK    Sequence error count          ``g_link[*].u_link_rx.u_seq_count``                  As the CRC error count
+LINK    Lock-loss count               ``g_link[*].u_link_rx.u_loss_count``                 As the CRC error count
+COINC   Periodic pulse count          ``u_coinc.u_cond.u_pulse_count``                     Two upsets of one bit in two copies within one cycle shift
+                                                                                           every later pulse until the next host commit or safe load
+COINC   Restart and pulse flags       ``u_coinc.u_cond.u_pulse_flags``                     As the periodic pulse count
+COINC   Decoded period                ``u_coinc.u_cond.u_period``                          As the periodic pulse count, but only if the two upsets
+                                                                                           fall in a cycle that reloads the count, because the period
+                                                                                           reloads from the active set in the next cycle
+======  ============================  ===================================================  ===========================================================
+
 Unprotected flops
 -----------------
 
@@ -29,7 +55,6 @@ COND           Readout synchronizers (two flops per readout)               One c
 COND           Glitch filter, holdoff and A/B merge state per readout      One false or lost tile hit, which can change one decision without a flag        No
 LINK           Byte window and frame check registers                       A frame that fails its CRC reads unknown, flagged as UNKNOWN_TOWER              Yes
 LINK           Hunt history of the eight byte positions                    A lock taken one frame late, the tower unknown meanwhile                        Yes
-LINK           CRC, sync, sequence and lock-loss counters                  One link error count wrong until the link group is reset                        No
 LINK           Frame strobe                                                None, because no unit reads the strobe                                          Yes
 HEALTH         Rate memory wrapper ``bypass_reg``                          At a visit, another readout's record, which its stored index marks              No
                                                                            uncorrectable. One HM_STATUS read can return another readout's count
@@ -39,7 +64,6 @@ HEALTH         Rate memory read register and write-back registers          A fli
                                                                            a visit lost in a local reset
 COINC          Tile and tower delay lines, taps and output registers       One tile or tower state wrong for one cycle, which can open a window            No
 COINC          Stretchers, condition stage and edge detector history       One summary bit or one opener edge wrong, changing one decision                 No
-COINC          Periodic pulse counter and its decoded period               Every later periodic pulse shifted until the next host commit or safe load      No
 SPIKE          Edge detector, pending counts and spike vectors             The spikes of one or more ticks change without a flag                           No
 SPIKE          Drop count adder pipeline                                   SPIKE_OVERFLOW off by the dropped hits of one cycle                             No
 L1, L2         Spike latches, gated weights, accumulators, membranes,      The spikes of the following ticks change without a flag                         No

@@ -251,6 +251,7 @@ module tk_coinc #(
   // Form the registered conditions
   wire                          open_rise;
   wire [`TK_SUM_UNKNOWN_VETO:0] cond;
+  wire                          cond_mismatch;
 
   tk_coinc_cond #(
       .N_TILES (N_TILES),
@@ -272,7 +273,8 @@ module tk_coinc #(
       .cfg_cal_period_i  (cfg_cal_period_i),
       .cfg_pattern_mask_i(cfg_pattern_mask_i),
       .open_rise_o       (open_rise),
-      .cond_o            (cond)
+      .cond_o            (cond),
+      .tmr_mismatch_o    (cond_mismatch)
   );
 
   // Run the window, which a local reset clears only from an illegal state, so that an open
@@ -312,6 +314,6 @@ module tk_coinc #(
   end
 
   assign heartbeat_o = heartbeat_reg;
-  assign tmr_mismatch_o = stamp_mismatch | age_mismatch | window_mismatch;
+  assign tmr_mismatch_o = stamp_mismatch | age_mismatch | window_mismatch | cond_mismatch;
 
 endmodule

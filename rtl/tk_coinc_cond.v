@@ -22,7 +22,8 @@ module tk_coinc_cond #(
     input      [   `TK_CAL_PERIOD_W-1:0] cfg_cal_period_i,
     input      [           N_TOWERS-1:0] cfg_pattern_mask_i,
     output reg                           open_rise_o,
-    output reg [ `TK_SUM_UNKNOWN_VETO:0] cond_o
+    output reg [ `TK_SUM_UNKNOWN_VETO:0] cond_o,
+    output                               tmr_mismatch_o
 );
 
   localparam COND_W = `TK_SUM_UNKNOWN_VETO + 1;
@@ -63,40 +64,68 @@ module tk_coinc_cond #(
   // Match the tower pattern
   wire pattern_next = (|cfg_pattern_mask_i) & (&(track_next | ~cfg_pattern_mask_i));
 
-  // Count down to the next pulse, restarting at a host or safe flush and after reset
-  reg restart_reg;
-  reg [`TK_CAL_PERIOD_W-1:0] remain_reg;
-  reg periodic_reg;
-  wire restart = restart_i | restart_reg;
-  wire reload = restart | periodic_reg;
-  wire remain_due = (remain_reg == {{(`TK_CAL_PERIOD_W - 2) {1'b0}}, 2'b10});
-
   // Decode the period a cycle ahead, and count from P down to 2, so the period
   // takes no decrement on its way in. The active set is stable for a cycle before
-  // a flush, and these registers reload every cycle, through reset as well.
-  reg [`TK_CAL_PERIOD_W-1:0] period_reg;
-  reg period_one_reg;
-  reg period_on_reg;
+  // a flush. The decoded period reloads every cycle and loads through reset as well,
+  // because the first cycle after reset restarts the count from it.
+  localparam PERIOD_W = `TK_CAL_PERIOD_W;
+  localparam DECODE_W = PERIOD_W + 2;
 
-  always @(posedge clk) begin
-    period_reg     <= cfg_cal_period_i;
-    period_one_reg <= (cfg_cal_period_i == {{(`TK_CAL_PERIOD_W - 1) {1'b0}}, 1'b1});
-    period_on_reg  <= |cfg_cal_period_i;
-  end
+  wire [PERIOD_W-1:0] period_reg;
+  wire period_one_reg;
+  wire period_on_reg;
+  wire period_mismatch;
 
+  tk_tmr_reg #(
+      .WIDTH(DECODE_W)
+  ) u_period (
+      .clk(clk),
+      .rst_n(1'b1),
+      .load_i(1'b1),
+      .d_i({
+        cfg_cal_period_i,
+        cfg_cal_period_i == {{(PERIOD_W - 1) {1'b0}}, 1'b1},
+        |cfg_cal_period_i
+      }),
+      .q_o({period_reg, period_one_reg, period_on_reg}),
+      .mismatch_o(period_mismatch)
+  );
+
+  // Count down to the next pulse, restarting at a host or safe flush and after reset.
+  // The count and its flags are triplicated, because an upset would shift every later
+  // pulse. The voted values keep the register names.
+  wire restart_reg;
+  wire [PERIOD_W-1:0] remain_reg;
+  wire periodic_reg;
+  wire restart = restart_i | restart_reg;
+  wire reload = restart | periodic_reg;
+  wire remain_due = (remain_reg == {{(PERIOD_W - 2) {1'b0}}, 2'b10});
   wire periodic_next = period_on_reg & (reload ? period_one_reg : remain_due);
+  wire pulse_mismatch;
+  wire remain_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      restart_reg  <= 1'b1;
-      remain_reg   <= {`TK_CAL_PERIOD_W{1'b0}};
-      periodic_reg <= 1'b0;
-    end else begin
-      restart_reg  <= 1'b0;
-      remain_reg   <= reload ? period_reg : remain_reg - 1'b1;
-      periodic_reg <= periodic_next;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b10)
+  ) u_pulse_flags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({1'b0, periodic_next}),
+      .q_o       ({restart_reg, periodic_reg}),
+      .mismatch_o(pulse_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(PERIOD_W)
+  ) u_pulse_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (reload ? period_reg : remain_reg - 1'b1),
+      .q_o       (remain_reg),
+      .mismatch_o(remain_mismatch)
+  );
 
   // Hold the condition stage, which is also the edge detector history
   reg [N_TOWERS-1:0] track_reg;
@@ -164,5 +193,7 @@ module tk_coinc_cond #(
       cond_o <= cond_next;
     end
   end
+
+  assign tmr_mismatch_o = period_mismatch | pulse_mismatch | remain_mismatch;
 
 endmodule

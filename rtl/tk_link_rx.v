@@ -230,33 +230,65 @@ module tk_link_rx (
     end
   end
 
-  // Error counters
-  reg [CNT_W-1:0] crc_errors_reg;
-  reg [CNT_W-1:0] sync_errors_reg;
-  reg [CNT_W-1:0] seq_errors_reg;
-  reg [CNT_W-1:0] lock_losses_reg;
+  // Error counters, triplicated because a count keeps an upset until the link group is reset.
+  // Each steps from its voted value. The voted values keep the register names.
+  wire [CNT_W-1:0] crc_errors_reg;
+  wire [CNT_W-1:0] sync_errors_reg;
+  wire [CNT_W-1:0] seq_errors_reg;
+  wire [CNT_W-1:0] lock_losses_reg;
 
-  always @(posedge clk) begin
-    if (clear) begin
-      crc_errors_reg  <= {CNT_W{1'b0}};
-      sync_errors_reg <= {CNT_W{1'b0}};
-      seq_errors_reg  <= {CNT_W{1'b0}};
-      lock_losses_reg <= {CNT_W{1'b0}};
-    end else if (slot_due) begin
-      if (~eval_sync_ok_reg) begin
-        sync_errors_reg <= sync_errors_reg + 1'b1;
-      end
-      if (eval_sync_ok_reg & ~eval_crc_ok_reg) begin
-        crc_errors_reg <= crc_errors_reg + 1'b1;
-      end
-      if (eval_good & ~seq_ok) begin
-        seq_errors_reg <= seq_errors_reg + 1'b1;
-      end
-      if (lock_drop) begin
-        lock_losses_reg <= lock_losses_reg + 1'b1;
-      end
-    end
-  end
+  wire crc_error = slot_due & eval_sync_ok_reg & ~eval_crc_ok_reg;
+  wire sync_error = slot_due & ~eval_sync_ok_reg;
+  wire seq_error = slot_due & eval_good & ~seq_ok;
+
+  wire crc_count_mismatch;
+  wire sync_count_mismatch;
+  wire seq_count_mismatch;
+  wire loss_count_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(CNT_W)
+  ) u_crc_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (local_rst_i | crc_error),
+      .d_i       (local_rst_i ? {CNT_W{1'b0}} : crc_errors_reg + 1'b1),
+      .q_o       (crc_errors_reg),
+      .mismatch_o(crc_count_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(CNT_W)
+  ) u_sync_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (local_rst_i | sync_error),
+      .d_i       (local_rst_i ? {CNT_W{1'b0}} : sync_errors_reg + 1'b1),
+      .q_o       (sync_errors_reg),
+      .mismatch_o(sync_count_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(CNT_W)
+  ) u_seq_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (local_rst_i | seq_error),
+      .d_i       (local_rst_i ? {CNT_W{1'b0}} : seq_errors_reg + 1'b1),
+      .q_o       (seq_errors_reg),
+      .mismatch_o(seq_count_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(CNT_W)
+  ) u_loss_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (local_rst_i | lock_drop),
+      .d_i       (local_rst_i ? {CNT_W{1'b0}} : lock_losses_reg + 1'b1),
+      .q_o       (lock_losses_reg),
+      .mismatch_o(loss_count_mismatch)
+  );
 
   // Tower state, triplicated because it holds a frame's primitives for the whole frame period
   localparam STATE_W = 1 + 4 * 8 + FLAGS_W;
@@ -341,6 +373,7 @@ module tk_link_rx (
   assign seq_errors_o = seq_errors_reg;
   assign lock_losses_o = lock_losses_reg;
   assign heartbeat_o = heartbeat_reg;
-  assign tmr_mismatch_o = slot_mismatch | lock_mismatch | eval_mismatch | state_mismatch;
+  assign tmr_mismatch_o = slot_mismatch | lock_mismatch | eval_mismatch | state_mismatch |
+      crc_count_mismatch | sync_count_mismatch | seq_count_mismatch | loss_count_mismatch;
 
 endmodule

@@ -1,4 +1,4 @@
-// Upsets in the tower delays and the window triplets during traffic
+// Upsets in the tower delays, the window and the periodic pulse during traffic
 
   typedef enum int {
     UPSET_STAGE,
@@ -11,14 +11,30 @@
     UPSET_STAMP,
     UPSET_T0,
     UPSET_SUMMARY,
+    UPSET_PERIOD,
+    UPSET_PULSE_FLAGS,
+    UPSET_PULSE_COUNT,
     UPSET_KINDS
   } upset_kind_t;
 
   localparam STAGES = `TK_DELAY_MAX - 1;
   localparam BEAT_W = 4;
+  localparam PERIOD_DECODE_W = `TK_CAL_PERIOD_W + 2;
 
   string upset_names[UPSET_KINDS] = '{
-      "stage", "out", "tap", "valid", "zero", "one", "age", "stamp", "t0", "summary"
+      "stage",
+      "out",
+      "tap",
+      "valid",
+      "zero",
+      "one",
+      "age",
+      "stamp",
+      "t0",
+      "summary",
+      "decoded period",
+      "pulse flags",
+      "pulse count"
   };
   int    upset_kind;
   int    upset_tower;
@@ -54,7 +70,7 @@
     end
   endgenerate
 
-  // Flip one copy of the clear age, the beat stamp or a window register
+  // Flip one copy of the clear age, the beat stamp, a window register or the periodic pulse
   task automatic flip_copy();
     case (upset_kind)
       UPSET_AGE:
@@ -75,6 +91,26 @@
         1: dut.u_window.u_summary.copy1_reg[upset_bit] = ~dut.u_window.u_summary.copy1_reg[upset_bit];
         default:
         dut.u_window.u_summary.copy2_reg[upset_bit] = ~dut.u_window.u_summary.copy2_reg[upset_bit];
+      endcase
+      UPSET_PERIOD:
+      case (upset_copy)
+        0: dut.u_cond.u_period.copy0_reg[upset_bit] = ~dut.u_cond.u_period.copy0_reg[upset_bit];
+        1: dut.u_cond.u_period.copy1_reg[upset_bit] = ~dut.u_cond.u_period.copy1_reg[upset_bit];
+        default: dut.u_cond.u_period.copy2_reg[upset_bit] = ~dut.u_cond.u_period.copy2_reg[upset_bit];
+      endcase
+      UPSET_PULSE_FLAGS:
+      case (upset_copy)
+        0: dut.u_cond.u_pulse_flags.copy0_reg[upset_bit] = ~dut.u_cond.u_pulse_flags.copy0_reg[upset_bit];
+        1: dut.u_cond.u_pulse_flags.copy1_reg[upset_bit] = ~dut.u_cond.u_pulse_flags.copy1_reg[upset_bit];
+        default:
+        dut.u_cond.u_pulse_flags.copy2_reg[upset_bit] = ~dut.u_cond.u_pulse_flags.copy2_reg[upset_bit];
+      endcase
+      UPSET_PULSE_COUNT:
+      case (upset_copy)
+        0: dut.u_cond.u_pulse_count.copy0_reg[upset_bit] = ~dut.u_cond.u_pulse_count.copy0_reg[upset_bit];
+        1: dut.u_cond.u_pulse_count.copy1_reg[upset_bit] = ~dut.u_cond.u_pulse_count.copy1_reg[upset_bit];
+        default:
+        dut.u_cond.u_pulse_count.copy2_reg[upset_bit] = ~dut.u_cond.u_pulse_count.copy2_reg[upset_bit];
       endcase
       default:
       case (upset_copy)
@@ -178,6 +214,24 @@
         mismatch_due = 1'b1;
         seen = win_open;
       end
+      UPSET_PERIOD: begin
+        upset_bit = rnd() % PERIOD_DECODE_W;
+        flip_copy();
+        mismatch_due = 1'b1;
+        seen = cfg_cal_period != 0;
+      end
+      UPSET_PULSE_FLAGS: begin
+        upset_bit = rnd() % 2;
+        flip_copy();
+        mismatch_due = 1'b1;
+        seen = cfg_cal_period != 0;
+      end
+      UPSET_PULSE_COUNT: begin
+        upset_bit = rnd() % `TK_CAL_PERIOD_W;
+        flip_copy();
+        mismatch_due = 1'b1;
+        seen = cfg_cal_period != 0;
+      end
       default: begin
         upset_bit = rnd() % BEAT_W;
         flip_copy();
@@ -241,10 +295,14 @@
 
     // Report the upsets and refuse a run that missed a kind
     for (int k = 0; k < UPSET_KINDS; k++) begin
-      $display("%s: %s %0d upsets, %0d with a predicted change or in an open window", test_name, upset_names[k],
+      $display("%s: %s %0d upsets, %0d with a predicted change, in an open window or with periodic pulses",
+               test_name, upset_names[k],
                upsets_done[k], upsets_seen[k]);
       expect_true(upsets_done[k] > 0, $sformatf("no %s upset", upset_names[k]));
       if (k < UPSET_AGE) expect_true(upsets_seen[k] > 0, $sformatf("no %s upset with a change", upset_names[k]));
-      if (k >= UPSET_T0) expect_true(upsets_seen[k] > 0, $sformatf("no %s upset in an open window", upset_names[k]));
+      if (k == UPSET_T0 || k == UPSET_SUMMARY)
+        expect_true(upsets_seen[k] > 0, $sformatf("no %s upset in an open window", upset_names[k]));
+      if (k >= UPSET_PERIOD)
+        expect_true(upsets_seen[k] > 0, $sformatf("no %s upset with periodic pulses", upset_names[k]));
     end
   endtask

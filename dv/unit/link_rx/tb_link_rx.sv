@@ -157,19 +157,28 @@ module tb_link_rx;
 
   // Upsets of one copy of a receiver triplet during random traffic, from a generator of their
   // own so that the traffic is drawn as without them
-  localparam TRIPLETS = 4;
+  localparam TRIPLETS = 8;
   localparam SLOT_W = 3;
   localparam LOCK_W = 10;
   localparam EVAL_W = 42;
   localparam STATE_W = 37;
 
-  string triplet_names[TRIPLETS] = '{"slot", "lock", "evaluated fields", "tower state"};
-  integer triplet_widths[TRIPLETS] = '{SLOT_W, LOCK_W, EVAL_W, STATE_W};
+  string triplet_names[TRIPLETS] = '{
+      "slot",
+      "lock",
+      "evaluated fields",
+      "tower state",
+      "CRC error count",
+      "sync error count",
+      "sequence error count",
+      "lock loss count"
+  };
+  integer triplet_widths[TRIPLETS] = '{SLOT_W, LOCK_W, EVAL_W, STATE_W, CNT_W, CNT_W, CNT_W, CNT_W};
 
   bit upset_on = 1'b0;
   integer n_upsets = 0;
   integer n_upsets_checked = 0;
-  integer n_upsets_locked[TRIPLETS] = '{0, 0, 0, 0};
+  integer n_upsets_locked[TRIPLETS] = '{0, 0, 0, 0, 0, 0, 0, 0};
   reg [63:0] upset_rng = 64'h9E37_79B9_7F4A_7C15;
 
   function automatic [31:0] upset_rnd(input integer bound);
@@ -194,13 +203,25 @@ module tb_link_rx;
       8: dut.u_eval.copy2_reg = dut.u_eval.copy2_reg ^ mask;
       9: dut.u_state.copy0_reg = dut.u_state.copy0_reg ^ mask[STATE_W-1:0];
       10: dut.u_state.copy1_reg = dut.u_state.copy1_reg ^ mask[STATE_W-1:0];
-      default: dut.u_state.copy2_reg = dut.u_state.copy2_reg ^ mask[STATE_W-1:0];
+      11: dut.u_state.copy2_reg = dut.u_state.copy2_reg ^ mask[STATE_W-1:0];
+      12: dut.u_crc_count.copy0_reg = dut.u_crc_count.copy0_reg ^ mask[CNT_W-1:0];
+      13: dut.u_crc_count.copy1_reg = dut.u_crc_count.copy1_reg ^ mask[CNT_W-1:0];
+      14: dut.u_crc_count.copy2_reg = dut.u_crc_count.copy2_reg ^ mask[CNT_W-1:0];
+      15: dut.u_sync_count.copy0_reg = dut.u_sync_count.copy0_reg ^ mask[CNT_W-1:0];
+      16: dut.u_sync_count.copy1_reg = dut.u_sync_count.copy1_reg ^ mask[CNT_W-1:0];
+      17: dut.u_sync_count.copy2_reg = dut.u_sync_count.copy2_reg ^ mask[CNT_W-1:0];
+      18: dut.u_seq_count.copy0_reg = dut.u_seq_count.copy0_reg ^ mask[CNT_W-1:0];
+      19: dut.u_seq_count.copy1_reg = dut.u_seq_count.copy1_reg ^ mask[CNT_W-1:0];
+      20: dut.u_seq_count.copy2_reg = dut.u_seq_count.copy2_reg ^ mask[CNT_W-1:0];
+      21: dut.u_loss_count.copy0_reg = dut.u_loss_count.copy0_reg ^ mask[CNT_W-1:0];
+      22: dut.u_loss_count.copy1_reg = dut.u_loss_count.copy1_reg ^ mask[CNT_W-1:0];
+      default: dut.u_loss_count.copy2_reg = dut.u_loss_count.copy2_reg ^ mask[CNT_W-1:0];
     endcase
   endtask
 
   // Flip in the middle of a cycle, so the copies disagree during that cycle only
   always @(posedge clk) begin
-    if (upset_on && upset_rnd(24) == 0) begin
+    if (upset_on && upset_rnd(12) == 0) begin
       integer triplet;
       #1;
       triplet = integer'(upset_rnd(TRIPLETS));
