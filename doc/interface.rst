@@ -875,11 +875,20 @@ At each visit, with cnt the window count after adding the new pulses:
 - at the last visit of a complete window: hot clears if cnt < HOT_OFF; dead sets if cnt < DEAD_ON, else clears if cnt >= DEAD_OFF
 - at the last visit of an incomplete window, hot and dead keep their values
 - at the last visit of every window, the window count is kept as the last count and restarts at 0, and the next window is complete
-- the high time grows by 256 if the readout's level was high in every cycle since the last visit, and is 0 otherwise; stuck is set while the high time is at least HM_STUCK
+- the high time grows by 256 if none of the cycles since the last visit is a low cycle, and is 0 otherwise; stuck is set while the high time is at least HM_STUCK
 
-So a readout whose count reaches exactly HOT_ON is hot. The staged auto-mask
-bit of a readout is set when auto-mask is enabled, its override is AUTO, and it
-is hot, dead or stuck. Every change of a staged bit is logged in the mask log
+So a readout whose count reaches exactly HOT_ON is hot.
+
+A low cycle of a readout is a cycle n with s(n) = 0 and s(n - 1) = 0, so only a
+low of at least two cycles restarts the high time. A single low cycle between
+high ones, which one upset of the readout's synchronizer gives, leaves the high
+time growing and a stuck readout stuck. Every cycle of a monitor reset, global
+or local, counts as high for this rule, so the first cycle after a reset is
+never a low cycle. A low in cycles v - 1 and v, with v a visit, makes v the low
+cycle, and it restarts the high time at the next visit, not at v.
+
+The staged auto-mask bit of a readout is set when auto-mask is enabled, its
+override is AUTO, and it is hot, dead or stuck. Every change of a staged bit is logged in the mask log
 with the time tag of its visit. At the end of every sweep, a staged mask that
 differs from the active auto-mask requests a mask update. The active auto-mask
 changes only in a commit sequence.
@@ -920,8 +929,8 @@ auto-mask rests on, so no staged bit changes because of the reset:
 
 At the first visit of a readout after a local reset, with v its cycle, the
 window count restarts with the pulses of cycles s to v - 1 and the window is
-marked incomplete. The high time is kept unchanged if the readout's level was
-high in every cycle from s to v - 1, and is 0 otherwise. A reset's pulses and a
+marked incomplete. The high time is kept unchanged if none of the cycles from s
+to v - 1 is a low cycle, and is 0 otherwise. A reset's pulses and a
 lost visit can therefore neither set dead nor clear hot, and a stuck readout
 stays stuck. The staged bit of a masked readout stays set, and the request that
 the reset cleared is raised again at the next sweep end if the staged and
