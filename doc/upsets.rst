@@ -79,7 +79,9 @@ All            Heartbeat output registers                                  One e
 =============  ==========================================================  ==============================================================================  ====
 
 Each readout has a single two-flop synchronizer, and its upset acts on the
-block exactly as a one-cycle glitch on the readout would.
+block exactly as a one-cycle glitch on the readout would. The health monitor
+restarts a readout's high time only on a low of at least two cycles, so such a
+glitch on a stuck-high readout neither clears its stuck flag nor delays it.
 
 The ``busy_i`` and ``pps_i`` synchronizers are three two-flop copies behind a
 bitwise vote (``tk_sync_vote``). One upset in any of their six flops is

@@ -28,6 +28,7 @@ module tk_health_mon_tb;
   localparam int RO_FORCE_OFF = 11;
   localparam int RO_TIMED = 12;
   localparam int N_DIRECTED = 13;
+  localparam int LAST_LEVEL = 12;
 
   // DUT ports
   logic clk;
@@ -138,6 +139,7 @@ module tk_health_mon_tb;
 
   int m_pre[N_RO];
   bit m_all_high[N_RO];
+  bit m_last_level[N_RO];
   int m_cur[N_RO];
   int m_last[N_RO];
   int m_high[N_RO];
@@ -172,6 +174,8 @@ module tk_health_mon_tb;
   int target[N_RO];
   int rate_ppm[N_RO];
   bit level_stuck[N_RO];
+  int level_low_left[N_RO];
+  int low_ppm = 0;
   int pop_permille;
   bit apply_enable;
   int apply_delay;
@@ -209,6 +213,7 @@ module tk_health_mon_tb;
     for (int r = 0; r < N_RO; r++) begin
       m_pre[r] = 0;
       m_all_high[r] = 1;
+      m_last_level[r] = 1;
       m_seen[r] = 0;
       if (global_reset) begin
         m_cur[r] = 0;
@@ -353,13 +358,17 @@ module tk_health_mon_tb;
     end else begin
       if (phase < N_RO && n >= start_cycle + 1) model_visit(phase, n);
       model_classify(n);
+      // A cycle is low only after a low cycle before it, and reset cycles count as high
       for (int r = 0; r < N_RO; r++) begin
+        bit level_high;
+        level_high = ro_level[r] || m_last_level[r];
+        m_last_level[r] = ro_level[r];
         if (phase == r && n >= start_cycle + 1) begin
           m_pre[r] = int'(ro_pulse[r]);
-          m_all_high[r] = ro_level[r];
+          m_all_high[r] = level_high;
         end else begin
           if (ro_pulse[r] && m_pre[r] < 255) m_pre[r]++;
-          m_all_high[r] = m_all_high[r] && ro_level[r];
+          m_all_high[r] = m_all_high[r] && level_high;
         end
       end
       if (phase == SWEEP - 1) begin
@@ -457,7 +466,14 @@ module tk_health_mon_tb;
         p = ($urandom % 1000000) < rate_ppm[r];
       end
       ro_pulse[r] = p;
-      ro_level[r] = level_stuck[r] ? 1'b1 : p;
+      if (level_stuck[r] && level_low_left[r] == 0 && low_ppm > 0 && ($urandom % 1000000) < low_ppm)
+        level_low_left[r] = (($urandom % 8) == 0) ? 2 : 1;
+      if (level_low_left[r] > 0) begin
+        ro_level[r] = 1'b0;
+        level_low_left[r]--;
+      end else begin
+        ro_level[r] = level_stuck[r] ? 1'b1 : p;
+      end
     end
   endtask
 
@@ -625,6 +641,51 @@ module tk_health_mon_tb;
     upsets_done++;
   endtask
 
+  // Flip the last level of readout r in one copy of its state triplet
+  task automatic upset_last_level(int r);
+    int c;
+    bit mismatch_before;
+    c = $urandom % 3;
+    mismatch_before = tmr_mismatch;
+    case (r)
+      RO_STUCK:
+      case (c)
+        0: u_dut.g_ro[RO_STUCK].u_ro.u_state.copy0_reg[LAST_LEVEL] = ~u_dut.g_ro[RO_STUCK].u_ro.u_state.copy0_reg[LAST_LEVEL];
+        1: u_dut.g_ro[RO_STUCK].u_ro.u_state.copy1_reg[LAST_LEVEL] = ~u_dut.g_ro[RO_STUCK].u_ro.u_state.copy1_reg[LAST_LEVEL];
+        default:
+        u_dut.g_ro[RO_STUCK].u_ro.u_state.copy2_reg[LAST_LEVEL] = ~u_dut.g_ro[RO_STUCK].u_ro.u_state.copy2_reg[LAST_LEVEL];
+      endcase
+      default:
+      case (c)
+        0: u_dut.g_ro[RO_TIMED].u_ro.u_state.copy0_reg[LAST_LEVEL] = ~u_dut.g_ro[RO_TIMED].u_ro.u_state.copy0_reg[LAST_LEVEL];
+        1: u_dut.g_ro[RO_TIMED].u_ro.u_state.copy1_reg[LAST_LEVEL] = ~u_dut.g_ro[RO_TIMED].u_ro.u_state.copy1_reg[LAST_LEVEL];
+        default:
+        u_dut.g_ro[RO_TIMED].u_ro.u_state.copy2_reg[LAST_LEVEL] = ~u_dut.g_ro[RO_TIMED].u_ro.u_state.copy2_reg[LAST_LEVEL];
+      endcase
+    endcase
+    #1;
+    if (tmr_mismatch !== mismatch_before) fail("one flipped copy changed tmr_mismatch at once");
+    mismatch_due[cycle+1] = 1'b1;
+    upsets_done++;
+  endtask
+
+  // Drive a low of the given length on readout r from cycle v + offset, with v a visit of r,
+  // and return v
+  task automatic drive_low(int r, int offset, int length, output longint visit);
+    while (((cycle + 1 - offset) % SWEEP + SWEEP) % SWEEP != r) step();
+    level_low_left[r] = length;
+    visit = cycle + 1 - offset;
+    step();
+  endtask
+
+  // Run until the given cycle, noting whether readout r was ever not stuck
+  task automatic run_until(longint end_cycle, int r, inout bit lost);
+    while (cycle < end_cycle) begin
+      step();
+      if (!stuck[r]) lost = 1;
+    end
+  endtask
+
   // Flip bypass_reg of the RAM wrapper after the memory read of readout r, so the visit of r
   // reads the record in the bypass register, which belongs to another readout
   task automatic upset_bypass(int r);
@@ -728,6 +789,7 @@ module tk_health_mon_tb;
     for (int r = 0; r < N_RO; r++) begin
       target[r] = -1;
       level_stuck[r] = 0;
+      level_low_left[r] = 0;
       case ($urandom % 4)
         0: rate_ppm[r] = 0;
         1: rate_ppm[r] = 2500;
@@ -790,6 +852,44 @@ module tk_health_mon_tb;
                 v_dead[RO_DEAD], 1);
     expect_flag("stuck-high readout is stuck", stuck[RO_STUCK], v_stuck[RO_STUCK], 1);
     expect_flag("stuck-high readout is masked", ro_mask[RO_STUCK], eff_mask(RO_STUCK), 1);
+
+    $display("phase 2b: one-cycle lows keep a stuck readout stuck, two-cycle lows restart it");
+    begin
+      int offsets[6] = '{-1, 0, 1, 100, -2, 255};
+      longint visit;
+      bit lost;
+      lost = 0;
+      for (int k = 0; k < 6; k++) begin
+        drive_low(RO_STUCK, offsets[k], 1, visit);
+        run_until(visit + offsets[k] + 20, RO_STUCK, lost);
+      end
+      // Low, high, low
+      drive_low(RO_STUCK, 50, 1, visit);
+      step();
+      level_low_left[RO_STUCK] = 1;
+      run_until(visit + 2 * SWEEP, RO_STUCK, lost);
+      expect_flag("stuck readout with one-cycle lows stays stuck", stuck[RO_STUCK] && !lost,
+                  v_stuck[RO_STUCK], 1);
+
+      // A low in v - 1 and v restarts the high time at the next visit
+      lost = 0;
+      drive_low(RO_STUCK, -1, 2, visit);
+      run_until(visit + 8, RO_STUCK, lost);
+      expect_flag("low in v - 1 and v leaves the visit at v stuck", stuck[RO_STUCK] && !lost,
+                  v_stuck[RO_STUCK], 1);
+      run_until(visit + SWEEP + 8, RO_STUCK, lost);
+      expect_flag("low in v - 1 and v clears stuck at the next visit", stuck[RO_STUCK],
+                  v_stuck[RO_STUCK], 0);
+
+      // A low in v - 2 and v - 1 restarts it at v
+      for (int k = 0; k < 12 * SWEEP && !stuck[RO_STUCK]; k++) step();
+      expect_flag("readout stuck again", stuck[RO_STUCK], v_stuck[RO_STUCK], 1);
+      drive_low(RO_STUCK, -2, 2, visit);
+      run(10);
+      expect_flag("low in v - 2 and v - 1 clears stuck at v", stuck[RO_STUCK], v_stuck[RO_STUCK], 0);
+      for (int k = 0; k < 12 * SWEEP && !stuck[RO_STUCK]; k++) step();
+      expect_flag("readout stuck once more", stuck[RO_STUCK], v_stuck[RO_STUCK], 1);
+    end
 
     target[RO_HYST] = 10;
     target[RO_DEAD] = 10;
@@ -943,7 +1043,8 @@ module tk_health_mon_tb;
     end
     run(WINDOW_CYCLES);
 
-    $display("phase 7: random override and threshold changes");
+    $display("phase 7: random override and threshold changes, with short lows on stuck readouts");
+    low_ppm = 1000;
     for (int k = 0; k < 6; k++) begin
       for (int r = N_DIRECTED; r < N_RO; r++) begin
         if (($urandom % 8) == 0) cfg_override[2*r+:2] = 2'($urandom % 3);
@@ -953,6 +1054,9 @@ module tk_health_mon_tb;
       cfg_automask_en = ($urandom % 5) != 0;
       run(WINDOW_CYCLES / 2 + ($urandom % WINDOW_CYCLES));
     end
+
+    low_ppm = 0;
+    run(4);
 
     $display("phase 7b: upsets into triplets, rate words and mask-log entries");
     for (int r = N_DIRECTED; r < N_RO; r++) cfg_override[2*r+:2] = 2'd0;
@@ -971,6 +1075,22 @@ module tk_health_mon_tb;
         fail($sformatf("%0d mismatch cycles for %0d triplet flips", mismatch_cycles - cycles_before,
                        upsets_done - upsets_before));
       else $display("  ok: %0d triplet flips corrected, one mismatch cycle each",
+                    upsets_done - upsets_before);
+      // Flip the last level of a stuck and a chattering readout, half of them in a one-cycle low
+      cycles_before = mismatch_cycles;
+      upsets_before = upsets_done;
+      level_stuck[RO_STUCK] = 1;
+      for (int k = 0; k < 32; k++) begin
+        run(20 + ($urandom % 300));
+        if (k % 2 == 0) level_low_left[RO_STUCK] = 1;
+        step();
+        upset_last_level((k % 4 == 3) ? RO_TIMED : RO_STUCK);
+      end
+      run(2);
+      if (mismatch_cycles - cycles_before != upsets_done - upsets_before)
+        fail($sformatf("%0d mismatch cycles for %0d last-level flips", mismatch_cycles - cycles_before,
+                       upsets_done - upsets_before));
+      else $display("  ok: %0d last-level flips corrected, one mismatch cycle each",
                     upsets_done - upsets_before);
       // One word at a time, so every flip meets its visit before the next
       cycles_before = mismatch_cycles;
