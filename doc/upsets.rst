@@ -45,6 +45,21 @@ COINC   Decoded period                ``u_coinc.u_cond.u_period``               
                                                                                            reloads from the active set in the next cycle
 ======  ============================  ===================================================  ===========================================================
 
+The triplets, together with the last-level bit that each readout's level tracker
+in the health monitor keeps for the stuck rule, add these registers. The figures
+are from the unit synthesis of ``make unit-sizes`` at full size, before and
+after the change.
+
+=============  ====================  ===================  ===============  ===============
+Unit           Registers before      Registers after      Cells before     Cells after
+=============  ====================  ===================  ===============  ===============
+tk_link_rx     446                   574                  1,630            2,094
+tk_coinc       27,264                27,370               79,069           79,330
+tk_health_mon  12,082                12,658               54,937           57,150
+=============  ====================  ===================  ===============  ===============
+
+The block has 16 link receivers, so the link group gains 2,048 registers.
+
 Unprotected flops
 -----------------
 
