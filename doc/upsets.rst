@@ -47,8 +47,8 @@ COINC   Decoded period                ``u_coinc.u_cond.u_period``               
 
 The triplets, together with the last-level bit that each readout's level tracker
 in the health monitor keeps for the stuck rule, add these registers. The figures
-are from the unit synthesis of ``make unit-sizes`` at full size, before and
-after the change.
+are from the unit synthesis that ``make unit-sizes`` runs, here on these three
+units alone at full size, before and after the change.
 
 =============  ====================  ===================  ===============  ===============
 Unit           Registers before      Registers after      Cells before     Cells after
