@@ -9,7 +9,7 @@ reports them apart. The entries marked *blocking* keep the block from release.
 Design
 ------
 
-- *Blocking.* Single upsets in the unprotected data pipelines can change a decision, a spike or a count without a flag: the readout synchronizers and filters, the tile and tower delay lines, the stretchers and condition stage, the periodic pulse counter, the link error counters, the spike encoder, and the neuron datapaths that compute each update (spike latches, gated weights, accumulators, leak and sum registers). The membranes, refractory counts and NN_INVALID flags are triplets, but an upset in the datapath at an update is written into the voted membrane and decays only through the leak. ``doc/upsets.rst`` lists each group with its effect, because triplicating the datapaths was not part of this design.
+- *Blocking.* Single upsets in the unprotected data pipelines can change a decision, a spike or a count without a flag: the readout synchronizers and filters, the tile and tower delay lines, the stretchers and condition stage, the spike encoder, and the neuron datapaths that compute each update (spike latches, gated weights, accumulators, leak and sum registers). The membranes, refractory counts and NN_INVALID flags are triplets, but an upset in the datapath at an update is written into the voted membrane and decays only through the leak. ``doc/upsets.rst`` lists each group with its effect, because triplicating the datapaths was not part of this design.
 - A deadtime count corrupted in all three copies keeps the trigger dead until its watchdog timeout plus 16 cycles, because the trigger holds an illegal state until its local reset.
 - A time tag whose count and cycle field disagree (an upset in two copies) cannot be repaired by a local reset of COUNT, which resets repeatedly until safe mode. Only a global reset recovers it, because the time tag survives local resets.
 - Local resets of COUNT that come more often than the PPS period keep the time tag from re-acquiring PPS while it flywheels, because each reset clears the spacing measurement.

@@ -19,6 +19,47 @@ decision or count without a flag in that event's message. The last column
 says whether a group meets it. Every group that does not is listed in the
 known issues as blocking the release.
 
+Link error counts and periodic pulse
+------------------------------------
+
+These groups keep an error for far longer than their pipeline's depth, so they
+are held in triplets of their own. Each counter steps from its voted value, and
+the decoded period reloads from the active set in every cycle. A mismatch of
+these triplets counts in the UPSET_COUNT group of its unit (LINK or COINC), as
+that of the unit's other triplets does. The instances are given below by their
+path under ``tk_top``.
+
+======  ============================  ===================================================  ===========================================================
+Unit    Group                         Instances                                            Residual limit
+======  ============================  ===================================================  ===========================================================
+LINK    CRC error count               ``g_link[*].u_link_rx.u_crc_count``                  Two upsets of one bit in two copies within one cycle leave
+                                                                                           the count wrong until the link group is reset
+LINK    Sync error count              ``g_link[*].u_link_rx.u_sync_count``                 As the CRC error count
+LINK    Sequence error count          ``g_link[*].u_link_rx.u_seq_count``                  As the CRC error count
+LINK    Lock-loss count               ``g_link[*].u_link_rx.u_loss_count``                 As the CRC error count
+COINC   Periodic pulse count          ``u_coinc.u_cond.u_pulse_count``                     Two upsets of one bit in two copies within one cycle shift
+                                                                                           every later pulse until the next host commit or safe load
+COINC   Restart and pulse flags       ``u_coinc.u_cond.u_pulse_flags``                     As the periodic pulse count
+COINC   Decoded period                ``u_coinc.u_cond.u_period``                          As the periodic pulse count, but only if the two upsets
+                                                                                           fall in a cycle that reloads the count, because the period
+                                                                                           reloads from the active set in the next cycle
+======  ============================  ===================================================  ===========================================================
+
+The triplets, together with the last-level bit that each readout's level tracker
+in the health monitor keeps for the stuck rule, add these registers. The figures
+are from the unit synthesis that ``make unit-sizes`` runs, here on these three
+units alone at full size, before and after the change.
+
+=============  ====================  ===================  ===============  ===============
+Unit           Registers before      Registers after      Cells before     Cells after
+=============  ====================  ===================  ===============  ===============
+tk_link_rx     446                   574                  1,630            2,094
+tk_coinc       27,264                27,370               79,069           79,330
+tk_health_mon  12,082                12,658               54,937           57,150
+=============  ====================  ===================  ===============  ===============
+
+The block has 16 link receivers, so the link group gains 2,048 registers.
+
 Unprotected flops
 -----------------
 
@@ -29,13 +70,11 @@ COND           Readout synchronizers (two flops per readout)               One c
 COND           Glitch filter, holdoff and A/B merge state per readout      One false or lost tile hit, which can change one decision without a flag        No
 LINK           Byte window and frame check registers                       A frame that fails its CRC reads unknown, flagged as UNKNOWN_TOWER              Yes
 LINK           Hunt history of the eight byte positions                    A lock taken one frame late, the tower unknown meanwhile                        Yes
-LINK           CRC, sync, sequence and lock-loss counters                  One link error count wrong until the link group is reset                        No
 LINK           Frame strobe                                                None, because no unit reads the strobe                                          Yes
 HEALTH         Rate memory read register and the write and bypass data     A flipped bit of a code word, corrected at the visit or at the HM_STATUS read   Yes
                registers of its wrapper
 COINC          Tile and tower delay lines, taps and output registers       One tile or tower state wrong for one cycle, which can open a window            No
 COINC          Stretchers, condition stage and edge detector history       One summary bit or one opener edge wrong, changing one decision                 No
-COINC          Periodic pulse counter and its decoded period               Every later periodic pulse shifted until the next host commit or safe load      No
 SPIKE          Edge detector, pending counts and spike vectors             The spikes of one or more ticks change without a flag                           No
 L1, L2         Spike latches, gated weights, accumulators, leak and sum    The spikes of the following ticks change without a flag. An error in an         No
                registers, decoded rows, parameter copies, spike outputs    accumulator, leak or sum register at its update is kept in the membrane
@@ -94,7 +133,9 @@ cycle is still counted. Upsets in two copies in one cycle can add or lose one
 count of TMR_MISMATCH.
 
 Each readout has a single two-flop synchronizer, and its upset acts on the
-block exactly as a one-cycle glitch on the readout would.
+block exactly as a one-cycle glitch on the readout would. The health monitor
+restarts a readout's high time only on a low of at least two cycles, so such a
+glitch on a stuck-high readout neither clears its stuck flag nor delays it.
 
 The ``busy_i`` and ``pps_i`` synchronizers are three two-flop copies behind a
 bitwise vote (``tk_sync_vote``). One upset in any of their six flops is
