@@ -93,7 +93,13 @@ The decision of an event is computed in cycle t0 + L - 1 and registered, so
 ``acc_summary_o`` and ``acc_neural_o`` are all valid during cycle t0 + L. The
 counters unit updates at the end of that cycle. ``presc_pass_i`` is the
 combinational "prescale count is zero" of each engine, so a decision two cycles
-later sees the updated counts. ``cycle_dead_o`` is dead(n) during cycle n.
+later sees the updated counts. ``cycle_dead_o`` is registered and gives dead(n - 1)
+during cycle n, so the counters' increments start at a flop. The counters unit
+therefore counts LIVE and DEAD one cycle late, with a third late count of the
+cycles counted. A snapshot takes the time tag in the snapshot cycle a and the
+three late counts in cycle a + 1, when they hold ELAPSED, LIVE and DEAD of
+cycle a. A register read comes no earlier than cycle a + 3, so the later load
+is never seen.
 ``in_flight_o`` is high while any event has closed its window but has not been
 decided. ``msg_room_i`` during cycle n tells whether the message queue has a
 free slot in cycle n + 1, so that the trigger can register its decision.

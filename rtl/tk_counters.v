@@ -64,19 +64,54 @@ module tk_counters #(
 
   wire [MM_W-1:0] mismatch;
 
-  // Count elapsed, live and dead cycles
-  wire [CYCLE_W-1:0] elapsed;
-  wire [CYCLE_W-1:0] live;
-  wire [CYCLE_W-1:0] dead;
+  // Count the time base. The snapshot takes ELAPSED from the late count.
+  wire [`TK_TIMEBASE_W-1:0] elapsed;
+  wire elapsed_mismatch;
 
   tk_counters_count #(
-      .WIDTH(CYCLE_W)
+      .WIDTH(`TK_TIMEBASE_W)
   ) u_elapsed (
       .clk       (clk),
       .rst_n     (rst_n),
       .inc_i     (1'b1),
       .count_o   (elapsed),
-      .mismatch_o(mismatch[MM_CYCLE])
+      .mismatch_o(elapsed_mismatch)
+  );
+
+  assign timebase_o = elapsed;
+
+  // Mark the cycles that carry a state. cycle_dead_i is the registered state
+  // of the cycle before, so cycle 0 brings none.
+  wire started;
+  wire started_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_started (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (1'b1),
+      .q_o       (started),
+      .mismatch_o(started_mismatch)
+  );
+
+  // Count live, dead and all cycles one cycle late. During cycle n each holds
+  // its count over cycles 0 to n - 2, so live + dead = counted, and counted +
+  // started is ELAPSED.
+  wire [CYCLE_W-1:0] counted;
+  wire [CYCLE_W-1:0] live;
+  wire [CYCLE_W-1:0] dead;
+  wire counted_mismatch;
+
+  tk_counters_count #(
+      .WIDTH(CYCLE_W)
+  ) u_counted (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .inc_i     (started),
+      .count_o   (counted),
+      .mismatch_o(counted_mismatch)
   );
 
   tk_counters_count #(
@@ -84,7 +119,7 @@ module tk_counters #(
   ) u_live (
       .clk       (clk),
       .rst_n     (rst_n),
-      .inc_i     (!cycle_dead_i),
+      .inc_i     (started && !cycle_dead_i),
       .count_o   (live),
       .mismatch_o(mismatch[MM_CYCLE+1])
   );
@@ -94,12 +129,12 @@ module tk_counters #(
   ) u_dead (
       .clk       (clk),
       .rst_n     (rst_n),
-      .inc_i     (cycle_dead_i),
+      .inc_i     (started && cycle_dead_i),
       .count_o   (dead),
       .mismatch_o(mismatch[MM_CYCLE+2])
   );
 
-  assign timebase_o = elapsed[`TK_TIMEBASE_W-1:0];
+  assign mismatch[MM_CYCLE] = elapsed_mismatch | counted_mismatch | started_mismatch;
 
   // Count accepted decisions as the event number
   tk_counters_count #(
@@ -134,17 +169,50 @@ module tk_counters #(
       .mismatch_o          (mismatch[MM_TIMETAG])
   );
 
-  // Capture the cycle counters and the time tag on a snapshot
+  // Capture the time tag in the snapshot cycle
+  wire snap_time_mismatch;
+
   tk_tmr_reg #(
-      .WIDTH(3 * CYCLE_W + `TK_TAG_W)
-  ) u_snapshot (
+      .WIDTH(`TK_TAG_W)
+  ) u_snap_time (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (snapshot_i),
-      .d_i       ({elapsed, live, dead, time_tag_o}),
-      .q_o       ({snap_elapsed_o, snap_live_o, snap_dead_o, snap_time_o}),
-      .mismatch_o(mismatch[MM_SNAP])
+      .d_i       (time_tag_o),
+      .q_o       (snap_time_o),
+      .mismatch_o(snap_time_mismatch)
   );
+
+  // Capture the cycle counts in the next cycle, when the late counters hold
+  // the counts of the snapshot cycle. Reads come at least three cycles after
+  // CNT_SNAP, so the later load is never seen.
+  wire snapshot_late;
+  wire snapshot_late_mismatch;
+  wire snap_cycles_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_snapshot_late (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (snapshot_i),
+      .q_o       (snapshot_late),
+      .mismatch_o(snapshot_late_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(3 * CYCLE_W)
+  ) u_snapshot (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (snapshot_late),
+      .d_i       ({counted, live, dead}),
+      .q_o       ({snap_elapsed_o, snap_live_o, snap_dead_o}),
+      .mismatch_o(snap_cycles_mismatch)
+  );
+
+  assign mismatch[MM_SNAP] = snap_time_mismatch | snap_cycles_mismatch | snapshot_late_mismatch;
 
   // Count spike overflow and PPS events
   tk_counters_count #(

@@ -88,10 +88,25 @@ module tk_trigger_deadtime (
   // A decision registered now takes effect in the next cycle, so look one cycle ahead
   assign event_dead_o = busy_sync || (deadtime_next != {DT_W{1'b0}}) || !msg_room_i || unit_dead;
 
-  assign cycle_dead_o = busy_dead || (deadtime_count != {DT_W{1'b0}}) || room_dead ||
+  wire cycle_dead = busy_dead || (deadtime_count != {DT_W{1'b0}}) || room_dead ||
       commit_inhibit_i || unit_inhibit_i || unit_dead;
 
+  // Register the state of each cycle before it leaves the unit, so the
+  // counters' increments start at a flop. The counters take it one cycle late.
+  wire state_mismatch;
+
+  tk_tmr_reg #(
+      .WIDTH(1)
+  ) u_cycle_state (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (cycle_dead),
+      .q_o       (cycle_dead_o),
+      .mismatch_o(state_mismatch)
+  );
+
   assign legal_o = count_legal;
-  assign mismatch_o = control_mismatch;
+  assign mismatch_o = control_mismatch | state_mismatch;
 
 endmodule

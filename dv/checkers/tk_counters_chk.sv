@@ -5,7 +5,9 @@
 module tk_counters_chk (
     input clk,
     input rst_n,
-    input [`TK_CYCLE_CNT_W-1:0] elapsed,
+    input [`TK_TIMEBASE_W-1:0] elapsed,
+    input [`TK_CYCLE_CNT_W-1:0] counted,
+    input started,
     input [`TK_CYCLE_CNT_W-1:0] live,
     input [`TK_CYCLE_CNT_W-1:0] dead,
     input [`TK_TAG_W-1:0] time_tag_o,
@@ -19,9 +21,13 @@ module tk_counters_chk (
     input [`TK_CYCLE_CNT_W-1:0] snap_dead_o
 );
 
-  // Live plus dead equals elapsed in every cycle, and in every snapshot
+  // Live plus dead equals the cycles counted in every cycle, which trail elapsed
+  // by the cycle still in flight, and the snapshot sums exactly
   a_live_dead_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) live + dead == elapsed);
+  assert property (@(posedge clk) disable iff (!rst_n) live + dead == counted);
+  a_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counted[`TK_TIMEBASE_W-1:0] + `TK_TIMEBASE_W'(started) == elapsed);
   a_snap_sum :
   assert property (@(posedge clk) disable iff (!rst_n) snap_live_o + snap_dead_o == snap_elapsed_o);
 
@@ -42,6 +48,8 @@ bind tk_counters tk_counters_chk u_tk_counters_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .elapsed             (elapsed),
+    .counted             (counted),
+    .started             (started),
     .live                (live),
     .dead                (dead),
     .time_tag_o          (time_tag_o),

@@ -110,7 +110,9 @@ endmodule
 module tk_props_counters_chk (
     input clk,
     input rst_n,
-    input [`TK_CYCLE_CNT_W-1:0] elapsed,
+    input [`TK_TIMEBASE_W-1:0] elapsed,
+    input [`TK_CYCLE_CNT_W-1:0] counted,
+    input started,
     input [`TK_CYCLE_CNT_W-1:0] live,
     input [`TK_CYCLE_CNT_W-1:0] dead,
     input [`TK_CYCLE_CNT_W-1:0] snap_elapsed_o,
@@ -132,12 +134,17 @@ module tk_props_counters_chk (
   wire checking = rst_n && reset_seen_reg;
 
   wire [`TK_CYCLE_CNT_W-1:0] sum = live + dead;
+  wire [`TK_TIMEBASE_W-1:0] counted_sum = counted[`TK_TIMEBASE_W-1:0] + `TK_TIMEBASE_W'(started);
   wire [`TK_CYCLE_CNT_W-1:0] snap_sum = snap_live_o + snap_dead_o;
 
-  // Sum the voted counters in every cycle
+  // Sum the voted late counters in every cycle, and count every cycle but the
+  // last on the time base
   p_sum :
-  assert property (@(posedge clk) checking |-> sum == elapsed)
-  else $error("%m: LIVE + DEAD = %0d, ELAPSED = %0d", sum, elapsed);
+  assert property (@(posedge clk) checking |-> sum == counted)
+  else $error("%m: LIVE + DEAD = %0d, counted = %0d", sum, counted);
+  p_counted :
+  assert property (@(posedge clk) checking |-> counted_sum == elapsed)
+  else $error("%m: counted + started = %0d, ELAPSED = %0d", counted_sum, elapsed);
 
   // Sum every snapshot
   p_snap_sum :
@@ -318,6 +325,8 @@ bind tk_counters tk_props_counters_chk u_tk_props_counters_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .elapsed       (elapsed),
+    .counted       (counted),
+    .started       (started),
     .live          (live),
     .dead          (dead),
     .snap_elapsed_o(snap_elapsed_o),

@@ -117,11 +117,17 @@ module live_dead_harness #(
   end
 
   wire [`TK_CYCLE_CNT_W-1:0] sum = u_dut.live + u_dut.dead;
+  wire [`TK_TIMEBASE_W-1:0] counted_sum = u_dut.counted[`TK_TIMEBASE_W-1:0] + `TK_TIMEBASE_W'(u_dut.started);
   wire [`TK_CYCLE_CNT_W-1:0] snap_sum = snap_live + snap_dead;
 
-  // Sum the voted counters in every cycle
+  // Sum the voted late counters in every cycle
   always @(posedge clk) begin
-    if (rst_n) a_sum : assert (sum == u_dut.elapsed);
+    if (rst_n) a_sum : assert (sum == u_dut.counted);
+  end
+
+  // Count every cycle but the one still in flight
+  always @(posedge clk) begin
+    if (rst_n) a_counted : assert (counted_sum == u_dut.elapsed);
   end
 
   // Sum every snapshot

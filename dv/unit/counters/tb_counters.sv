@@ -111,8 +111,10 @@ module tb_counters;
   int cycle;
   int errors = 0;
   string test_name;
-  longint unsigned m_elapsed, m_live, m_dead;
+  longint unsigned m_elapsed, m_live, m_dead, m_counted;
   longint unsigned m_snap_elapsed, m_snap_live, m_snap_dead, m_snap_time;
+  longint unsigned m_late_elapsed, m_late_live, m_late_dead;
+  bit m_started, m_late_valid;
   int unsigned m_event, m_spike;
   int unsigned m_class[5];
   int unsigned m_fired[N_ENG];
@@ -250,7 +252,10 @@ module tb_counters;
     case (which)
       0: begin
         bitpos = below(48);
-        dut.u_elapsed.u_count.copy0_reg[bitpos] = ~dut.u_elapsed.u_count.copy0_reg[bitpos];
+        if (bitpos < 16)
+          dut.u_elapsed.u_count.copy0_reg[bitpos] = ~dut.u_elapsed.u_count.copy0_reg[bitpos];
+        else
+          dut.u_counted.u_count.copy1_reg[bitpos] = ~dut.u_counted.u_count.copy1_reg[bitpos];
       end
       1: begin
         bitpos = below(48);
@@ -281,8 +286,12 @@ module tb_counters;
         dut.u_timetag.u_control.copy1_reg[bitpos] = ~dut.u_timetag.u_control.copy1_reg[bitpos];
       end
       8: begin
-        bitpos = below(192);
-        dut.u_snapshot.copy2_reg[bitpos] = ~dut.u_snapshot.copy2_reg[bitpos];
+        bitpos = below(194);
+        if (bitpos < 144) dut.u_snapshot.copy2_reg[bitpos] = ~dut.u_snapshot.copy2_reg[bitpos];
+        else if (bitpos < 192)
+          dut.u_snap_time.copy0_reg[bitpos-144] = ~dut.u_snap_time.copy0_reg[bitpos-144];
+        else if (bitpos == 192) dut.u_snapshot_late.copy1_reg = ~dut.u_snapshot_late.copy1_reg;
+        else dut.u_started.copy2_reg = ~dut.u_started.copy2_reg;
       end
       default: begin
         bitpos = below(32);
@@ -295,12 +304,15 @@ module tb_counters;
   task automatic preload_near_wrap();
     longint unsigned e48;
     e48 = 48'hFFFF_FFFF_F000 + m_elapsed;
-    dut.u_elapsed.u_count.copy0_reg = e48[47:0];
-    dut.u_elapsed.u_count.copy1_reg = e48[47:0];
-    dut.u_elapsed.u_count.copy2_reg = e48[47:0];
+    dut.u_elapsed.u_count.copy0_reg = e48[15:0];
+    dut.u_elapsed.u_count.copy1_reg = e48[15:0];
+    dut.u_elapsed.u_count.copy2_reg = e48[15:0];
     dut.u_live.u_count.copy0_reg = 48'hFFFF_FFFF_F000 + m_live;
     dut.u_live.u_count.copy1_reg = 48'hFFFF_FFFF_F000 + m_live;
     dut.u_live.u_count.copy2_reg = 48'hFFFF_FFFF_F000 + m_live;
+    dut.u_counted.u_count.copy0_reg = 48'hFFFF_FFFF_F000 + m_counted;
+    dut.u_counted.u_count.copy1_reg = 48'hFFFF_FFFF_F000 + m_counted;
+    dut.u_counted.u_count.copy2_reg = 48'hFFFF_FFFF_F000 + m_counted;
     dut.u_event_number.u_count.copy0_reg = 32'hFFFF_FFF0;
     dut.u_event_number.u_count.copy1_reg = 32'hFFFF_FFF0;
     dut.u_event_number.u_count.copy2_reg = 32'hFFFF_FFF0;
@@ -309,6 +321,7 @@ module tb_counters;
     dut.u_spike_overflow.u_count.copy2_reg = 32'hFFFF_F000;
     m_elapsed = e48 & 48'hFFFF_FFFF_FFFF;
     m_live = (48'hFFFF_FFFF_F000 + m_live) & 48'hFFFF_FFFF_FFFF;
+    m_counted = (48'hFFFF_FFFF_F000 + m_counted) & 48'hFFFF_FFFF_FFFF;
     m_event = 32'hFFFF_FFF0;
     m_spike = 32'hFFFF_F000;
   endtask
@@ -413,11 +426,12 @@ module tb_counters;
 
     // Compare every output with the model values of this cycle
     check(timebase, m_elapsed & 16'hFFFF, "timebase");
-    check(dut.u_elapsed.count_o, m_elapsed, "elapsed");
+    check(dut.u_elapsed.count_o, m_elapsed & 16'hFFFF, "elapsed");
+    check(dut.u_counted.count_o, m_counted, "counted");
     check(dut.u_live.count_o, m_live, "live");
     check(dut.u_dead.count_o, m_dead, "dead");
-    if (((dut.u_live.count_o + dut.u_dead.count_o) & 48'hFFFF_FFFF_FFFF) != dut.u_elapsed.count_o)
-      fail("live + dead differs from elapsed");
+    if (((dut.u_live.count_o + dut.u_dead.count_o) & 48'hFFFF_FFFF_FFFF) != dut.u_counted.count_o)
+      fail("live + dead differs from the cycles counted");
     check(event_number, m_event, "event number");
     for (int c = 0; c < 5; c++)
       check(class_counts[c*32+:32], m_class[c], $sformatf("class %0d", c));
@@ -439,16 +453,28 @@ module tb_counters;
     check(tmr_mismatch_count, m_mismatch, "mismatch count");
     if (t_fly) max_fly++;
 
-    // Model update at the end of the cycle
+    // Model update at the end of the cycle. cycle_dead gives the state of the
+    // cycle before, so LIVE and DEAD of this cycle are known now. The cycle
+    // counts of a snapshot appear one cycle after its time tag.
+    if (m_started) begin
+      if (cycle_dead) m_dead = (m_dead + 1) & 48'hFFFF_FFFF_FFFF;
+      else m_live = (m_live + 1) & 48'hFFFF_FFFF_FFFF;
+      m_counted = (m_counted + 1) & 48'hFFFF_FFFF_FFFF;
+    end
+    if (m_late_valid) begin
+      m_snap_elapsed = m_late_elapsed;
+      m_snap_live = m_late_live;
+      m_snap_dead = m_late_dead;
+    end
+    m_late_valid = snapshot;
     if (snapshot) begin
-      m_snap_elapsed = m_elapsed;
-      m_snap_live = m_live;
-      m_snap_dead = m_dead;
+      m_late_elapsed = m_elapsed;
+      m_late_live = m_live;
+      m_late_dead = m_dead;
       m_snap_time = {t_sec[20:0], t_cyc[26:0]};
     end
+    m_started = 1'b1;
     m_elapsed = (m_elapsed + 1) & 48'hFFFF_FFFF_FFFF;
-    if (cycle_dead) m_dead = (m_dead + 1) & 48'hFFFF_FFFF_FFFF;
-    else m_live = (m_live + 1) & 48'hFFFF_FFFF_FFFF;
     if (decide_stb) begin
       if (decide_class == `TK_CLASS_ACCEPTED) m_event++;
       m_class[decide_class]++;

@@ -128,6 +128,7 @@ module tb_trigger;
 
   // Model state
   int cycle;
+  bit last_dead;
   int errors = 0;
   int deadtime_model = 0;
   int presc_count[N_ENG];
@@ -531,8 +532,10 @@ module tb_trigger;
 
     exp_dead = (n >= 3 && busy_h[n-3]) || deadtime_model != 0 || (n >= 1 && !room_h[n-1]) || commit_inhibit ||
         unit_inhibit || local_rst || settle || out_settle;
-    if (n >= 4 && cycle_dead !== exp_dead)
-      fail($sformatf("cycle_dead %0d, expected %0d", cycle_dead, exp_dead));
+    // The state of each cycle leaves the unit registered, in the next cycle
+    if (n >= 5 && cycle_dead !== last_dead)
+      fail($sformatf("cycle_dead %0d, expected %0d for the cycle before", cycle_dead, last_dead));
+    last_dead = exp_dead;
 
     // Flag a triplet mismatch exactly in the cycles with a flipped copy of a
     // stage or a queue pointer. Deposits hit all three copies and report nothing.
