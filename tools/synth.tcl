@@ -1,16 +1,17 @@
 # Synthesis of the shipped build
 #
-# Words: output folder, constraints, technology LEF, file list, expected macro
-# counts (NAME:COUNT,..), the unit instances of the top (NAME,..), then the
-# Liberty files with the macros last.
+# Words: output folder, constraints, synthesis margin constraints, least unit
+# slack (ns), technology LEF, file list, expected macro counts (NAME:COUNT,..),
+# the unit instances of the top (NAME,..), then the Liberty files with the
+# macros last.
 
-if {[llength $argv] < 7} {
-    puts stderr "synth: expected OUT_DIR SDC TECH_LEF FILE_LIST MACRO_COUNTS UNITS LIB.."
+if {[llength $argv] < 9} {
+    puts stderr "synth: expected OUT_DIR SDC MARGIN_SDC MIN_SLACK TECH_LEF FILE_LIST MACRO_COUNTS UNITS LIB.."
     exit 2
 }
-lassign $argv out_dir sdc_file tech_lef file_list macro_counts unit_list
+lassign $argv out_dir sdc_file margin_sdc min_slack tech_lef file_list macro_counts unit_list
 set units [split $unit_list ,]
-set libs [lrange $argv 6 end]
+set libs [lrange $argv 8 end]
 set top tk_top
 file mkdir $out_dir
 set netlist $out_dir/$top.v
@@ -52,10 +53,21 @@ foreach dir $includes {
 read_rtl {*}$read_options {*}$sources
 read_sdc $sdc_file
 
-# Build the netlist
-puts "synth: synthesizing $top"
+# Estimate the layout as the OpenROAD flow builds it, with longer wires and a
+# deeper clock tree than gatesyn assumes by default. With its own figures the
+# build loads nets some 1.5 times lighter than the reports do, so paths through
+# nets of high fan-out end up to a nanosecond short in the reports.
+set_layout_estimate -figures {wires 1.5 wire_lag 0.7 latency_buffers 2.6 latency_growth 0.3}
+
+# Build against the tighter setup uncertainty of the margin file, because
+# gatesyn trades every picosecond of slack for area and keeps no margin of its
+# own. Reading the sign-off constraints again after synthesis changes only the
+# reports, which then time at the clock as it is.
+read_sdc $margin_sdc
+puts "synth: synthesizing $top with the margin of [file tail $margin_sdc]"
 synthesize -removed $out_dir/removed.rpt
 write_netlist $netlist
+read_sdc $sdc_file
 
 # Write the reports
 puts "synth: writing reports"
@@ -266,6 +278,8 @@ foreach unit [concat $units glue] {
     puts $handle $path
     if {$slack < 0} {
         fail "$unit misses the clock by [expr {-$slack}] ns at $failing endpoints, worst from $start to $end"
+    } elseif {$slack < $min_slack} {
+        fail "$unit has $slack ns of slack, under the $min_slack ns required, worst from $start to $end"
     }
 }
 close $handle
@@ -284,6 +298,7 @@ foreach channel [list stdout $handle] {
     foreach cell [lsort [array names macros]] {
         puts $channel [format "  %-28s %d" "macros $cell" [llength $macros($cell)]]
     }
+    puts $channel [format "  %-28s %s ns" "least unit slack allowed" $min_slack]
     puts $channel [format "  %-28s %s ns" "worst setup slack" $wns]
     puts $channel [format "  %-28s %s ns" "total negative slack" $tns]
     puts $channel [format "  %-28s %d registers, %d bits, %d without three flip-flops" "triplicated" \

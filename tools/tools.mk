@@ -50,6 +50,8 @@ elab-proof:
 # LEF gives the wires in place of the wire load model.
 SYN_OUT = $(BUILD)/syn
 SYN_SDC ?= syn/tk_top.sdc
+SYN_MARGIN_SDC ?= syn/synth_margin.sdc
+SYN_MIN_SLACK ?= 0.5
 IHP_SLOW_LIB := $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 IHP_TECH_LEF := $(IHP_STDCELL)/lef/sg13g2_tech.lef
 SRAM_SLOW_LIBS := $(foreach m,$(SRAM_MACROS),$(IHP_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
@@ -63,7 +65,7 @@ SYN_UNITS := u_input_cond,u_link_rx,u_health_mon,u_coinc,u_spike_enc,u_neuron_l1
 synth:
 	@mkdir -p $(SYN_OUT)
 	@echo "synth: synthesizing $(TOP) at the slow corner into $(SYN_OUT)"
-	$(GATESYN) tools/synth.tcl $(SYN_OUT) $(SYN_SDC) $(IHP_TECH_LEF) $(RTL_F) \
+	$(GATESYN) tools/synth.tcl $(SYN_OUT) $(SYN_SDC) $(SYN_MARGIN_SDC) $(SYN_MIN_SLACK) $(IHP_TECH_LEF) $(RTL_F) \
 		$(SYN_MACRO_COUNTS) $(SYN_UNITS) $(IHP_SLOW_LIB) $(SRAM_SLOW_LIBS) 2>&1 | tee $(SYN_OUT)/synth.log; \
 		test $${PIPESTATUS[0]} -eq 0
 
