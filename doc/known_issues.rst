@@ -49,7 +49,8 @@ Verification
 Implementation
 --------------
 
-- The full-size design misses the clock before placement. ``make synth`` on the RTL of this release (commit fa3d561) gave -0.25 ns at 10.42 ns at the slow corner, at 42 endpoints of the live count of tk_counters, whose increment starts from the deadtime control of the trigger (-5.67 ns in total). The run just before the trigger's due check was cut (commit b8eda3b) met the clock with +0.57 ns, and there the same path had +1.86 ns. Three rounds of RTL fixes were made (the rebuilt tower delay, the fault manager's chunked window timer, the cut paths of the configuration unit, health monitor and trigger), and each round moved the worst path to another unit, because synthesis trades spare time for area and a unit's slack moves by up to 2 ns between runs.
+- ``make synth`` fails on commit fc2f220 because tk_neuron_l2 keeps +0.48 ns, under the 0.5 ns that every unit must keep at 10.42 ns at the slow corner. Its worst path is the accumulate of an output neuron (``gated_reg`` to ``acc_reg`` of ``tk_neuron_out``, 32 levels), which needs a cut in the RTL, because a larger synthesis margin made it worse. Every other unit keeps +0.91 ns or more, and no slack is negative.
+- The slack that ``make synth`` reports is timed before placement at ideal clocks with wires taken from the die area, which differs path by path from the estimate that synthesis builds for. The synthesis margin of ``syn/synth_margin.sdc`` covers that difference, and a unit's figure can still move by a few tenths of a nanosecond when other RTL changes. The layouts of tk_trigger and tk_counters predate the registered dead state (commit 81194f2) and have not been redone.
 - The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its run of 2,036 cycles took 263 s of processor time on a busy machine, after the faster search of upset targets, and its compile about 20 s. In the CI run of commit 2bede33 it took 483 s of wall time.
 - CI has not been shown to fit in two hours on 2 cores. A ``.ci/run`` of commit d774b84 on 2 cores (``taskset``), on a machine busy with other work, took 461 s for lint, 20 s for elaboration and 424 s for the proofs, and 2,984 s to build the top-level testbench (2,244 s of it C++ compile), and had run no test after 54 minutes, when it was stopped. The unit testbenches of the trigger, coincidence, counters and event output are now built once for all their tests, which takes about 3,500 s of processor time off ``make test``. The top-level cases are bound by their run time, about a third of which goes to the force triggers that the stuck-state hooks put on every triplet copy.
 - tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
