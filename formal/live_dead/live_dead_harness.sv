@@ -135,6 +135,49 @@ module live_dead_harness #(
     if (rst_n) a_snap_sum : assert (snap_sum == snap_elapsed);
   end
 
+  // Model LIVE and the snapshot cycle on the time base. cycle_dead gives the
+  // state of the cycle before, from cycle 1 on.
+  reg [`TK_TIMEBASE_W-1:0] live_model_reg;
+  reg [`TK_TIMEBASE_W-1:0] snap_cycle_reg;
+  reg [`TK_TIMEBASE_W-1:0] snap_live_reg;
+  reg [1:0] snap_age_reg;
+  reg started_model_reg;
+
+  wire state_in = rst_n && started_model_reg;
+  wire [`TK_TIMEBASE_W-1:0] live_now = live_model_reg + (state_in && !cycle_dead);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_model_reg    <= 0;
+      snap_age_reg      <= 0;
+      started_model_reg <= 1'b0;
+    end else begin
+      live_model_reg    <= live_now;
+      started_model_reg <= 1'b1;
+      if (snapshot) begin
+        snap_cycle_reg <= cycle_reg;
+        snap_live_reg  <= live_now;
+        snap_age_reg   <= 2'd1;
+      end else if (snap_age_reg != 0 && snap_age_reg != 2'd3) begin
+        snap_age_reg <= snap_age_reg + 1'b1;
+      end
+    end
+  end
+
+  // Keep the late live count equal to the model
+  always @(posedge clk) begin
+    if (rst_n) a_live_model : assert (u_dut.live[`TK_TIMEBASE_W-1:0] == live_model_reg);
+    if (rst_n) a_started_model : assert (u_dut.started == started_model_reg);
+  end
+
+  // Read ELAPSED and LIVE of the snapshot cycle from two cycles after it on
+  always @(posedge clk) begin
+    if (rst_n && snap_age_reg >= 2'd2 && !snapshot) begin
+      a_snap_elapsed : assert (snap_elapsed[`TK_TIMEBASE_W-1:0] == snap_cycle_reg);
+      a_snap_live : assert (snap_live[`TK_TIMEBASE_W-1:0] == snap_live_reg);
+    end
+  end
+
   // Read the cycle number on the time base
   always @(posedge clk) begin
     if (rst_n) a_timebase : assert (timebase == cycle_reg);
