@@ -117,16 +117,65 @@ module live_dead_harness #(
   end
 
   wire [`TK_CYCLE_CNT_W-1:0] sum = u_dut.live + u_dut.dead;
+  wire [`TK_TIMEBASE_W-1:0] counted_sum = u_dut.counted[`TK_TIMEBASE_W-1:0] + `TK_TIMEBASE_W'(u_dut.started);
   wire [`TK_CYCLE_CNT_W-1:0] snap_sum = snap_live + snap_dead;
 
-  // Sum the voted counters in every cycle
+  // Sum the voted late counters in every cycle
   always @(posedge clk) begin
-    if (rst_n) a_sum : assert (sum == u_dut.elapsed);
+    if (rst_n) a_sum : assert (sum == u_dut.counted);
+  end
+
+  // Count every cycle but the one still in flight
+  always @(posedge clk) begin
+    if (rst_n) a_counted : assert (counted_sum == u_dut.elapsed);
   end
 
   // Sum every snapshot
   always @(posedge clk) begin
     if (rst_n) a_snap_sum : assert (snap_sum == snap_elapsed);
+  end
+
+  // Model LIVE and the snapshot cycle on the time base. cycle_dead gives the
+  // state of the cycle before, from cycle 1 on.
+  reg [`TK_TIMEBASE_W-1:0] live_model_reg;
+  reg [`TK_TIMEBASE_W-1:0] snap_cycle_reg;
+  reg [`TK_TIMEBASE_W-1:0] snap_live_reg;
+  reg [1:0] snap_age_reg;
+  reg started_model_reg;
+
+  wire state_in = rst_n && started_model_reg;
+  wire [`TK_TIMEBASE_W-1:0] live_now = live_model_reg + (state_in && !cycle_dead);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_model_reg    <= 0;
+      snap_age_reg      <= 0;
+      started_model_reg <= 1'b0;
+    end else begin
+      live_model_reg    <= live_now;
+      started_model_reg <= 1'b1;
+      if (snapshot) begin
+        snap_cycle_reg <= cycle_reg;
+        snap_live_reg  <= live_now;
+        snap_age_reg   <= 2'd1;
+      end else if (snap_age_reg != 0 && snap_age_reg != 2'd3) begin
+        snap_age_reg <= snap_age_reg + 1'b1;
+      end
+    end
+  end
+
+  // Keep the late live count equal to the model
+  always @(posedge clk) begin
+    if (rst_n) a_live_model : assert (u_dut.live[`TK_TIMEBASE_W-1:0] == live_model_reg);
+    if (rst_n) a_started_model : assert (u_dut.started == started_model_reg);
+  end
+
+  // Read ELAPSED and LIVE of the snapshot cycle from two cycles after it on
+  always @(posedge clk) begin
+    if (rst_n && snap_age_reg >= 2'd2 && !snapshot) begin
+      a_snap_elapsed : assert (snap_elapsed[`TK_TIMEBASE_W-1:0] == snap_cycle_reg);
+      a_snap_live : assert (snap_live[`TK_TIMEBASE_W-1:0] == snap_live_reg);
+    end
   end
 
   // Read the cycle number on the time base
