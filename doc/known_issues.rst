@@ -29,7 +29,6 @@ Verification
 - The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
 - No 32-bit event or class counter wraps in simulation time, because that takes 2^32 events. Counter wrap is tested by near-wrap values written into all three copies in the ``counters`` unit test, and ``tb_counter_wrap`` wraps the 16-bit time base and the prescale counts.
-- Mutant M45 (``seq_host_d = 1'b0;`` at the end of the settle time in ``tk_cfg_commit.v`` made ``1'b1``) survives ``cfg_random``. The flag is set again at the start of every sequence and nothing reads it in IDLE, so the mutant looks equivalent, but no proof has been written and no other test has been run on it.
 - The mutant equivalence proofs run at the proof size. Rows whose text occurs more than once in their file (M05, M08, M14) are found by their line number alone, so an edit above them must correct that number. The draw can pick a line inside a constant function, which makes a weak mutant.
 - The top-level upset cases reach only triplet copies and memory arrays, because the testbench cannot deposit into plain flops under Verilator. The unprotected groups of ``doc/upsets.rst`` and the coded words of the message queue, a register array, are therefore not upset at the top level. The queue words are flipped in the ``evt_out_upset`` unit test.
 - ``tb_stuck_short_lows``, the cases of ``dv/tests/cases/upsets_state.py`` and ``tb_upset_tmr_mismatch`` and ``tb_upset_rate_write`` fail on this RTL and are listed in ``dv/known_failures.txt``. Each one needs the hardening that it tests: triplets for the link error counters, the periodic pulse, the spike drop count, the neuron state, the flop behind TMR_MISMATCH and the rate memory's write side, and the rule that only a low of two cycles restarts the high time. With that hardening built they passed in the team's simulator, and so did ``tb_upset_log_walk``, ``tb_upset_rate_ecc`` and ``tb_upset_flight_ecc`` on the log walk and corrected-error counts of this RTL. ``tb_upset_log_walk`` passed its own checks there only with the watchdog reset window one cycle wider (see the next entry). None of the ten has run in Verilator on the hardened RTL.
