@@ -9,10 +9,9 @@ localparam STUCK_SPACING_W = `TK_TAG_CYC_W + 1;
 localparam STUCK_SEEN_BIT = STUCK_SPACING_LSB + STUCK_SPACING_W + 1;
 localparam STUCK_IDLE_WAIT = 100000;
 
-// Each hook forces all three copies from a falling edge and releases them
-// before the next rising edge, so the flops then load their own next state
-// from the illegal value. The unit holds it and stops beating until its
-// local reset clears it.
+// Each hook writes all three copies at a falling edge, so the flops load
+// their own next state from the illegal value at the rising edge. The unit
+// holds it and stops beating until its local reset clears it.
 task stuck_force_back(input integer unit);
   reg [2*STUCK_DT_W+1:0] deadtime_word;
   reg [`TK_TAG_SEC_W+STUCK_SPACING_W+3:0] control_word;
@@ -24,13 +23,9 @@ task stuck_force_back(input integer unit);
         @(negedge clk);
         deadtime_word = dut.u_trigger.u_deadtime.u_control.copy0_reg;
         deadtime_word[2*STUCK_DT_W+1:2] = {{STUCK_DT_W{1'b0}}, {STUCK_DT_W{1'b1}}};
-        force dut.u_trigger.u_deadtime.u_control.copy0_reg = deadtime_word;
-        force dut.u_trigger.u_deadtime.u_control.copy1_reg = deadtime_word;
-        force dut.u_trigger.u_deadtime.u_control.copy2_reg = deadtime_word;
-        #4;
-        release dut.u_trigger.u_deadtime.u_control.copy0_reg;
-        release dut.u_trigger.u_deadtime.u_control.copy1_reg;
-        release dut.u_trigger.u_deadtime.u_control.copy2_reg;
+        dut.u_trigger.u_deadtime.u_control.copy0_reg = deadtime_word;
+        dut.u_trigger.u_deadtime.u_control.copy1_reg = deadtime_word;
+        dut.u_trigger.u_deadtime.u_control.copy2_reg = deadtime_word;
         $display("stuck: trigger deadtime count 0xFFFF above its load 0");
       end
 
@@ -44,13 +39,9 @@ task stuck_force_back(input integer unit);
           waited = waited + 1;
         end
         if (waited == STUCK_IDLE_WAIT) $error("stuck: event output never idle");
-        force dut.u_evt_out.u_sequencer.copy0_reg = 3'd5;
-        force dut.u_evt_out.u_sequencer.copy1_reg = 3'd5;
-        force dut.u_evt_out.u_sequencer.copy2_reg = 3'd5;
-        #4;
-        release dut.u_evt_out.u_sequencer.copy0_reg;
-        release dut.u_evt_out.u_sequencer.copy1_reg;
-        release dut.u_evt_out.u_sequencer.copy2_reg;
+        dut.u_evt_out.u_sequencer.copy0_reg = 3'd5;
+        dut.u_evt_out.u_sequencer.copy1_reg = 3'd5;
+        dut.u_evt_out.u_sequencer.copy2_reg = 3'd5;
         $display("stuck: event output word index 5 between messages after %0d cycles", waited);
       end
 
@@ -60,13 +51,9 @@ task stuck_force_back(input integer unit);
         control_word = dut.u_counters.u_timetag.u_control.copy0_reg;
         control_word[STUCK_SEEN_BIT] = 1'b1;
         control_word[STUCK_SPACING_LSB+:STUCK_SPACING_W] = {STUCK_SPACING_W{1'b0}};
-        force dut.u_counters.u_timetag.u_control.copy0_reg = control_word;
-        force dut.u_counters.u_timetag.u_control.copy1_reg = control_word;
-        force dut.u_counters.u_timetag.u_control.copy2_reg = control_word;
-        #4;
-        release dut.u_counters.u_timetag.u_control.copy0_reg;
-        release dut.u_counters.u_timetag.u_control.copy1_reg;
-        release dut.u_counters.u_timetag.u_control.copy2_reg;
+        dut.u_counters.u_timetag.u_control.copy0_reg = control_word;
+        dut.u_counters.u_timetag.u_control.copy1_reg = control_word;
+        dut.u_counters.u_timetag.u_control.copy2_reg = control_word;
         $display("stuck: counters PPS spacing seen with spacing 0");
       end
 
