@@ -24,7 +24,12 @@ reg [N_UNITS-1:0] lr_prev;
 reg [N_UNITS-1:0] lr_forced;
 integer lr_done;
 
+// Heartbeat levels waiting for the write slot, -1 for none
+integer hb_pending[0:N_UNITS-1];
+reg hb_due;
+
 task local_setup;
+  integer i;
   begin
     lr_exp_count = 0;
     lr_unit = -1;
@@ -32,6 +37,8 @@ task local_setup;
     lr_prev = {N_UNITS{1'b0}};
     lr_forced = {N_UNITS{1'b0}};
     lr_done = 0;
+    for (i = 0; i < N_UNITS; i = i + 1) hb_pending[i] = -1;
+    hb_due = 1'b0;
   end
 endtask
 
@@ -78,8 +85,35 @@ task local_access_for(input integer unit);
   end
 endtask
 
-// Drive the heartbeat of one unit high or low, or release it (level 2)
+// Ask for the heartbeat of one unit high or low, or released (level 2)
 task heartbeat_force(input integer unit, input integer level);
+  begin
+    if (unit < 0 || unit >= N_UNITS) begin
+      tb_fail($sformatf("no heartbeat of unit %0d in this design", unit));
+    end else begin
+      hb_pending[unit] = level;
+      hb_due = 1'b1;
+      lr_forced[unit] = level != 2;
+    end
+  end
+endtask
+
+// Apply the heartbeat levels asked for in this cycle
+task heartbeat_deposit;
+  integer u;
+  begin
+    for (u = 0; u < N_UNITS; u = u + 1) begin
+      if (hb_pending[u] >= 0) begin
+        heartbeat_apply(u, hb_pending[u]);
+        hb_pending[u] = -1;
+      end
+    end
+    hb_due = 1'b0;
+  end
+endtask
+
+// Drive or release the heartbeat of one unit
+task heartbeat_apply(input integer unit, input integer level);
   begin
     if (level == 2) begin
       case (unit)
@@ -98,7 +132,6 @@ task heartbeat_force(input integer unit, input integer level);
 `endif
         default: tb_fail($sformatf("no heartbeat of unit %0d in this design", unit));
       endcase
-      lr_forced[unit] = 1'b0;
     end else if (level == 1) begin
       case (unit)
         0: force dut.heartbeat[0] = 1'b1;
@@ -116,7 +149,6 @@ task heartbeat_force(input integer unit, input integer level);
 `endif
         default: tb_fail($sformatf("no heartbeat of unit %0d in this design", unit));
       endcase
-      lr_forced[unit] = 1'b1;
     end else begin
       case (unit)
         0: force dut.heartbeat[0] = 1'b0;
@@ -134,7 +166,6 @@ task heartbeat_force(input integer unit, input integer level);
 `endif
         default: tb_fail($sformatf("no heartbeat of unit %0d in this design", unit));
       endcase
-      lr_forced[unit] = 1'b1;
     end
   end
 endtask

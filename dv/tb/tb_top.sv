@@ -11,6 +11,9 @@ module tb;
   localparam N_UNITS = `TK_N_UNITS;
   localparam END_WATCHDOG = 100000;
 
+  // Delay of the testbench writes into the design after the rising edge, in ns
+  localparam WRITE_DELAY = 2;
+
   // Ports
   reg clk;
   reg rst_n;
@@ -174,6 +177,7 @@ module tb;
   integer mismatch_copies[0:MISMATCH_SLOTS-1];
   reg [31:0] mismatch_start[0:MISMATCH_SLOTS-1];
   string mismatch_glob[0:MISMATCH_SLOTS-1];
+  event deposit_wake;
   reg force_due;
   integer force_hold;
   integer force_word;
@@ -578,6 +582,11 @@ module tb;
       s_apb_penable <= 1'b0;
       apb_state = APB_IDLE;
     end
+
+    // Wake the write slot
+    if (upset_due || force_due || named_once_due || hb_due || (named_on && cyc >= named_next)) begin
+      ->deposit_wake;
+    end
   end
 
   // Parse an upset by name pattern and check that the pattern matches
@@ -683,21 +692,9 @@ module tb;
     end
   endtask
 
-  // Pattern upsets, the PREADY bound and the mismatch count reads
+  // Check the PREADY bound and read the mismatch counts
   always @(negedge clk) begin : named_upsets
     integer k;
-    if (!timed_go || end_reached) begin
-      named_on = 1'b0;
-      named_once_due = 1'b0;
-    end
-    if (named_once_due) begin
-      named_once_due = 1'b0;
-      upset_named_flip(named_once);
-    end
-    if (named_on && cyc >= named_next) begin
-      named_next = named_next + named_every;
-      upset_named_flip(named_pattern);
-    end
     if (running && apb_bound > 0 && apb_state == APB_ACCESS && cyc - apb_cur_setup > apb_bound) begin
       tb_fail($sformatf("access to %h started in cycle %0d has no PREADY after %0d cycles",
                         apb_cur_addr, apb_cur_setup, apb_bound));
@@ -748,8 +745,26 @@ module tb;
     end
   endtask
 
-  // Deposit upsets and forced words between clock edges
-  always @(negedge clk) begin
+  // Deposit upsets, forced words and heartbeat levels between the clock edges. The
+  // upsets go through VPI, and Verilator re-evaluates the logic behind the triplet
+  // copies only at the falling edge (tb.vlt), so they are written before that edge,
+  // never at it. The slot is woken only in cycles with a write, because every extra
+  // time step runs the input logic of the whole design once more.
+  always begin : deposits
+    @(deposit_wake);
+    #(WRITE_DELAY);
+    if (!timed_go || end_reached) begin
+      named_on = 1'b0;
+      named_once_due = 1'b0;
+    end
+    if (named_once_due) begin
+      named_once_due = 1'b0;
+      upset_named_flip(named_once);
+    end
+    if (named_on && cyc >= named_next) begin
+      named_next = named_next + named_every;
+      upset_named_flip(named_pattern);
+    end
     if (force_due) begin
       force_due = 1'b0;
       // The bound checker of the forced word sees its value change with no load,
@@ -770,6 +785,7 @@ module tb;
       end
       upset_done = upset_done + 1;
     end
+    if (hb_due) heartbeat_deposit;
   end
 
   // Wait for a number of cycles
