@@ -1,7 +1,8 @@
 `verilator_config
-// Upsets and the memory preload reach these through VPI. The upsets are written
-// at the falling edge, and saying so keeps the logic behind the copies out of
-// the per-call input evaluation, which otherwise costs most of the run time.
+// Upsets and the memory preload reach these through VPI. The edge keeps the logic
+// behind the copies out of the per-call input evaluation, which otherwise costs
+// most of the run time, and Verilator then evaluates that logic only right after
+// the falling edge. Write the copies between the rising and the falling edge.
 public_flat_rw -module "tk_tmr_reg" -var "copy0_reg" @(negedge clk)
 public_flat_rw -module "tk_tmr_reg" -var "copy1_reg" @(negedge clk)
 public_flat_rw -module "tk_tmr_reg" -var "copy2_reg" @(negedge clk)
