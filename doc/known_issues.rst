@@ -42,6 +42,8 @@ Verification
 - The model refuses a hit in the tick where a spike encoder reset's settle time ends and a window that closes during a trigger reset, because the specification leaves both open. It takes HM_WINDOW and the health thresholds from the cycle after the flush, and ``busy_i`` covers the mask updates after the safe load of ``tb_safe_mode`` for that reason.
 - No top-level case raises CFG_ECC, WEIGHT_ECC or FLIGHT_ECC together with a watchdog fault, so the mixed order of the fault log is tested only in the ``fault_mgr`` unit test, which raises all sources in one cycle.
 - The stuck-state hooks and ``force_cfg`` turn every assertion off for a few cycles around a deposit, because the triplet checkers see three copies change with no load.
+- Every top-level simulator still forces the two heartbeat vectors of ``tk_top`` for the ``hb`` lines, because each unit drives its heartbeat from its own logic and the testbench cannot hold it otherwise. The force logic stays on those two nets, and a second simulator for the cases with ``hb`` lines would cost more to build than it saves.
+- An upset that the testbench writes through VPI reaches the logic behind a triplet copy only because it is written 2 ns after the rising edge, before the falling edge at which Verilator evaluates the copies. A VPI write into a copy at the falling edge or after it is missed in part, and nothing reports it.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
 - The hardening of this release (the triplicated APB slave and read path, copy and check pipelines, trigger stages, window registers, link state, health monitor and neural control, the voted busy and PPS synchronizers, the coded logs, rate words and message queue, the rebuilt tower delay and the upset counts) changes the architecture, and no review of it by reviewers outside the design has been held.
@@ -51,7 +53,7 @@ Implementation
 
 - The full-size design misses the clock before placement. ``make synth`` on the RTL of this release (commit fa3d561) gave -0.25 ns at 10.42 ns at the slow corner, at 42 endpoints of the live count of tk_counters, whose increment starts from the deadtime control of the trigger (-5.67 ns in total). The run just before the trigger's due check was cut (commit b8eda3b) met the clock with +0.57 ns, and there the same path had +1.86 ns. Three rounds of RTL fixes were made (the rebuilt tower delay, the fault manager's chunked window timer, the cut paths of the configuration unit, health monitor and trigger), and each round moved the worst path to another unit, because synthesis trades spare time for area and a unit's slack moves by up to 2 ns between runs.
 - The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its run of 2,036 cycles took 263 s of processor time on a busy machine, after the faster search of upset targets, and its compile about 20 s. In the CI run of commit 2bede33 it took 483 s of wall time.
-- CI has not been shown to fit in two hours on 2 cores. A ``.ci/run`` of commit d774b84 on 2 cores (``taskset``), on a machine busy with other work, took 461 s for lint, 20 s for elaboration and 424 s for the proofs, and 2,984 s to build the top-level testbench (2,244 s of it C++ compile), and had run no test after 54 minutes, when it was stopped. The unit testbenches of the trigger, coincidence, counters and event output are now built once for all their tests, which takes about 3,500 s of processor time off ``make test``. The top-level cases are bound by their run time, about a third of which goes to the force triggers that the stuck-state hooks put on every triplet copy.
+- CI has not been shown to fit in two hours on 2 cores. A ``.ci/run`` of commit d774b84 on 2 cores (``taskset``), on a machine busy with other work, took 461 s for lint, 20 s for elaboration and 424 s for the proofs, and 2,984 s to build the top-level testbench (2,244 s of it C++ compile), and had run no test after 54 minutes, when it was stopped. The unit testbenches of the trigger, coincidence, counters and event output are now built once for all their tests, which takes about 3,500 s of processor time off ``make test``. The top-level cases are bound by their run time.
 - tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
 - tk_cfg ends with 0.197 ns of hold slack at the fast corner, 3 ps under the 0.2 ns margin though not negative, because the extracted wires take back up to 0.1 ns of what hold repair aims at (0.3 ns).
 - ``make pnr`` was run as its steps (``make pnr-UNIT`` and ``make equiv-UNIT`` for every unit, then the layout report check), not as the one command. The layouts of tk_coinc and tk_neuron_l1 are from commit c4c16ff, tk_trigger from fa3d561 and the others from b8eda3b, and no RTL of a unit changed between its layout and fa3d561.
