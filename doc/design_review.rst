@@ -145,3 +145,47 @@ reference model and the RTL were fixed together for each finding.
      - High
      - The reset keeps the flags, the staged and active masks, the last counts, the high times and the mask log with its dropped count. The first visit of each readout restarts its count in an incomplete window, which decides neither hot-off nor dead, and keeps the high time while the level stayed high.
      - health_mon (a reset with a stuck-high masked readout and a full log with drops), tb_local_reset_health (no unmask, mask-log entries and dropped count exact)
+
+Upset hardening
+---------------
+
+The single-upset protection after hardening (triplets, SEC-DED stores, voted
+synchronizers, UPSET_COUNT and local resets) was reviewed by a reviewer who
+had only the requirements and the block's documents, with the RTL open only to
+confirm a case. Each finding was confirmed in the RTL, and the specification,
+the reference model and the RTL were fixed together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - A weight row read with one corrected bit was re-encoded for its scrub write-back from the plain decoded row register. An upset of that register in its encode cycle wrote a wrong row back under a valid code, so every later read decoded clean and the wrong weight stayed without WEIGHT_ECC until the host rewrote the row.
+     - High
+     - Each bank keeps a coded copy of the read word, the encode of its decode or the word as read when it is uncorrectable, and writes back only from that copy and never an uncorrectable word. The decoded register feeds the datapath alone.
+     - neural (a single-bit weight error, then the decoded row register flipped in its encode cycle, 12 times: rows in memory, corrections counted, outputs against the reference). The decoded row register is a plain flop, which the top-level testbench cannot reach.
+   * - 24
+     - The host's weight read-back was captured into its triplet from the same plain decoded register, so one upset there was taken by all three copies and NN_RDATA read wrong with NN_WSTATUS clean. NN_INVALID was read from a plain register in both layers.
+     - Medium
+     - The read-back triplet holds the coded copy of row 23 and is decoded at the port. The invalid flags of both layers are triplets.
+     - neural (the decoded row register flipped during 12 host reads, NN_RDATA exact and NN_WSTATUS as stored, and upsets of the invalid flag triplets), tb_upset_membranes (invalid flag copies of both layers, UPSET_COUNT against the model)
+   * - 25
+     - TMR_MISMATCH counted through one plain flop. An upset set it with no disagreement, so the count was one high, or cleared it in the cycle after a real disagreement, which was then never counted, and TMR_MISMATCH and UPSET_COUNT disagreed.
+     - Medium
+     - The flop is a triplet whose own disagreement joins the counted group, so an upset of one copy counts once in both registers.
+     - counters_upset (copy upsets of the flag alone, in the cycle of a real disagreement and in the cycle after one), the a_mismatch_count assertion in tk_counters_chk, tb_upset_tmr_mismatch (both registers against the model)
+   * - 26
+     - The rate memory's write enable and write address were plain flops. A write lost at a visit left an old sweep parity, the next visit found every word uncorrectable and restarted the window, and a stuck readout was masked about 4,000 sweeps late with HM_STATUS reading 0 and no fault, log entry or count. A wrong address spoiled two readouts.
+     - High
+     - The write enable, the write address and the bypass flag of the wrapper are triplets, as the weight bank's port registers are, and their disagreement counts in UPSET_COUNT of HEALTH.
+     - health_mon (a copy of the enable, an address bit or the bypass flag upset at each visit of a readout from its stuck-high onset to its mask, and a bypass copy upset after the memory read of 24 HM_STATUS accesses), leaf_ram_1r1w (copy upsets in random traffic), tb_upset_rate_write (mask time and HM_STATUS against the model)
+   * - 27
+     - The fault and mask logs were SEC-DED but never scrubbed. A corrected entry was not written back, so a second upset while the entry waited for the ground made it uncorrectable and its unit, cause and time were lost.
+     - Medium
+     - A walk reads one slot of each log every cycle and writes a corrected entry back in the cycle after, unless an entry is written into that log in either cycle. The residual limit is two upsets in one entry within one walk of 32 cycles.
+     - leaf_log_fifo (two upsets in one entry a walk apart, against a model of the slots), fault_mgr and health_mon (the same on their own logs), tb_upset_log_walk (FAULT_ECC_COUNT, MASKLOG_ECC_COUNT and the entries read back against the model)

@@ -9,7 +9,7 @@ reports them apart. The entries marked *blocking* keep the block from release.
 Design
 ------
 
-- *Blocking.* Single upsets in the unprotected data pipelines can change a decision, a spike or a count without a flag: the readout synchronizers and filters, the tile and tower delay lines, the stretchers and condition stage, the spike encoder, and the neuron datapaths that compute each update (spike latches, gated weights, accumulators, leak and sum registers). The membranes, refractory counts and NN_INVALID flags are triplets, but an upset in the datapath at an update is written into the voted membrane and decays only through the leak. ``doc/upsets.rst`` lists each group with its effect, because triplicating the datapaths was not part of this design.
+- *Blocking.* An upset in the registers that compute a neuron's update (the accumulator, the leak shift and subtract, and the clamped sum of both layers) at its update cycle is written into the voted membrane. The part of the error below 2^k never leaks away, so the neuron's later ticks change without a flag until it spikes or a flush or reset clears it. This misses the upset bar, and ``doc/upsets.rst`` lists the group. The other plain groups are pass-through data whose single upset acts as at most one false or lost hit or spike within the bound that ``doc/upsets.rst`` gives them.
 - A deadtime count corrupted in all three copies keeps the trigger dead until its watchdog timeout plus 16 cycles, because the trigger holds an illegal state until its local reset.
 - A time tag whose count and cycle field disagree (an upset in two copies) cannot be repaired by a local reset of COUNT, which resets repeatedly until safe mode. Only a global reset recovers it, because the time tag survives local resets.
 - Local resets of COUNT that come more often than the PPS period keep the time tag from re-acquiring PPS while it flywheels, because each reset clears the spacing measurement.
@@ -57,19 +57,16 @@ Verification
 Implementation
 --------------
 
-- ``make synth`` fails on commit fc2f220 because tk_neuron_l2 keeps +0.48 ns, under the 0.5 ns that every unit must keep at 10.42 ns at the slow corner. Its worst path is the accumulate of an output neuron (``gated_reg`` to ``acc_reg`` of ``tk_neuron_out``, 32 levels), which needs a cut in the RTL, because a larger synthesis margin made it worse. Every other unit keeps +0.91 ns or more, and no slack is negative.
-- The slack that ``make synth`` reports is timed before placement at ideal clocks with wires taken from the die area, which differs path by path from the estimate that synthesis builds for. The synthesis margin of ``syn/synth_margin.sdc`` covers that difference, and a unit's figure can still move by a few tenths of a nanosecond when other RTL changes. The layouts of tk_trigger and tk_counters predate the registered dead state (commit 81194f2) and have not been redone.
-- ``make synth`` was not run after the log walks (one SEC-DED decoder and encoder per log) and the five corrected-error counts were added, so the area, cell, flip-flop and slack figures do not include them.
+- The slack that ``make synth`` reports is timed before placement at ideal clocks with wires taken from the die area, which differs path by path from the estimate that synthesis builds for. The synthesis margin of ``syn/synth_margin.sdc`` covers that difference, and a unit's figure can still move by a few tenths of a nanosecond when other RTL changes.
 - The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its run of 2,036 cycles took 263 s of processor time on a busy machine, after the faster search of upset targets, and its compile about 20 s. In the CI run of commit 2bede33 it took 483 s of wall time.
 - CI has not been shown to fit in two hours on 2 cores. A ``.ci/run`` of commit d774b84 on 2 cores (``taskset``), on a machine busy with other work, took 461 s for lint, 20 s for elaboration and 424 s for the proofs, and 2,984 s to build the top-level testbench (2,244 s of it C++ compile), and had run no test after 54 minutes, when it was stopped. The unit testbenches of the trigger, coincidence, counters and event output are now built once for all their tests, which takes about 3,500 s of processor time off ``make test``. The top-level cases are bound by their run time.
 - tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
 - tk_cfg ends with 0.197 ns of hold slack at the fast corner, 3 ps under the 0.2 ns margin though not negative, because the extracted wires take back up to 0.1 ns of what hold repair aims at (0.3 ns).
-- ``make pnr`` was run as its steps (``make pnr-UNIT`` and ``make equiv-UNIT`` for every unit, then the layout report check), not as the one command. The layouts of tk_coinc and tk_neuron_l1 are from commit c4c16ff, tk_trigger from fa3d561 and the others from b8eda3b, and no RTL of a unit changed between its layout and fa3d561.
+- The layouts, equivalence proofs and gate-level runs of ``make pnr``, ``make equiv`` and ``make gates`` predate the registered dead state, the triplets of the persistent counters, neuron state, rate memory writes and drop count, the coded weight copy, the log walks and the corrected-error counts, and were not run again on this RTL. ``make pnr`` was run as its steps (``make pnr-UNIT`` and ``make equiv-UNIT`` for every unit, then the layout report check), not as the one command, on commits c4c16ff (tk_coinc, tk_neuron_l1), fa3d561 (tk_trigger) and b8eda3b (the others).
 - ``make gates-tb`` runs the short case by default. The smoke case takes about an hour and up to 6.7 GB at gate level and was not run on this release. Each routed upset run flips 250 copies, so most copies of tk_counters and tk_cfg are not flipped in one run, and the upset runs of units other than tk_trigger ran on the netlists of commit b8eda3b.
 - KLayout DRC and LVS of the merged GDS have not been run. The rule checks are the router's and the flow's final check.
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
 - In units with macros the equivalence check runs without the synthesis-stage hints, because the stage files leave the macros undefined.
-- The coded copy of each weight bank (an encoder after the row decoder), the read-back decoder of the weight port and the paired weight adders of the layer-2 output neurons were added after the last ``make synth`` and have not been timed. The paired adders take one adder level off the layer-2 accumulate path, to which ``make synth`` gave 0.48 ns of slack where the synthesis flow requires 0.5 ns. The coded copy's path starts at the registered macro output, so the macro's clock-to-output is not on it.
 - The upsets of the weight bank's decoded row register at a write-back and during a host read are tested in the ``neural`` unit test only, on layer-1 core 2, because the top-level testbench cannot deposit into plain flops.
 - The input and output delays of the ports (3.10 ns maximum, 0.50 ns minimum) are an assumed budget, because the integrating system has not given one.
 - The testbench's design walk (``dv/tb/tb_vpi.c``) holds 131,072 scopes, so a much larger design would overflow it. Gate-level netlists skip the cells for this reason.

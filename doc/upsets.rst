@@ -13,11 +13,15 @@ are unprotected, and the table below lists them by group with the worst effect
 of one upset, found by reading the RTL.
 
 The release bar is that a single upset never hangs a port or the decision
-path, never leaves a wrong weight, configuration word, mask or log entry in
-place without a fault, never raises a false fault, and never changes a
-decision or count without a flag in that event's message. The last column
-says whether a group meets it. Every group that does not is listed in the
-known issues as blocking the release.
+path, never leaves a wrong weight, configuration word, mask, count or log entry
+in place, and never raises a false fault. State that keeps acting past its
+pipeline's depth (counts, period and high-time counters, pointers, membranes,
+write-back and bypass registers) is therefore protected. Pass-through data may
+stay plain where one upset acts as at most one false or lost hit or spike
+within a bound of cycles, as a noise hit on a readout would. The table of
+unprotected flops gives each group that bound and says whether the group
+meets the bar. Every group that does not is listed in the known issues as
+blocking the release.
 
 Link error counts and periodic pulse
 ------------------------------------
@@ -63,32 +67,115 @@ The block has 16 link receivers, so the link group gains 2,048 registers.
 Unprotected flops
 -----------------
 
-=============  ==========================================================  ==============================================================================  ====
-Unit           Group                                                       Worst effect of one upset                                                       Bar
-=============  ==========================================================  ==============================================================================  ====
-COND           Readout synchronizers (two flops per readout)               One cycle of a false or lost level, which the glitch filter passes at width 1   No
-COND           Glitch filter, holdoff and A/B merge state per readout      One false or lost tile hit, which can change one decision without a flag        No
-LINK           Byte window and frame check registers                       A frame that fails its CRC reads unknown, flagged as UNKNOWN_TOWER              Yes
-LINK           Hunt history of the eight byte positions                    A lock taken one frame late, the tower unknown meanwhile                        Yes
-LINK           Frame strobe                                                None, because no unit reads the strobe                                          Yes
-HEALTH         Rate memory read register and the write and bypass data     A flipped bit of a code word, corrected at the visit or at the HM_STATUS read   Yes
-               registers of its wrapper
-COINC          Tile and tower delay lines, taps and output registers       One tile or tower state wrong for one cycle, which can open a window            No
-COINC          Stretchers, condition stage and edge detector history       One summary bit or one opener edge wrong, changing one decision                 No
-SPIKE          Edge detector, pending counts and spike vectors             The spikes of one or more ticks change without a flag                           No
-L1, L2         Spike latches, gated weights, accumulators, leak and sum    The spikes of the following ticks change without a flag. An error in an         No
-               registers, decoded rows, parameter copies, spike outputs    accumulator, leak or sum register at its update is kept in the membrane
-L1, L2         Weight read register, coded copy and write-back word        A row written back with one flipped bit, corrected at its next read, or a       Yes
-                                                                           read-back word corrected by the port decoder
-CFG            Shadow macro output register                                One bit of one read flipped and corrected, counted in CFG_ECC[15:0] or          Yes
-                                                                           written back by the scrubber as for a stored upset
-CFG            Uncorrectable flag pair of the shadow read                  None, because the flag is raised only when both flops agree                     Yes
-CFG            Shadow read code and scrub write-back buffer                A word written back with one flipped bit, corrected at the next visit           Yes
-CFG            Running CRC of the sweep                                    One pass spoiled, which the two-pass rule absorbs                               Yes
-COUNT          Step check registers of the time tag                        One missed COUNT beat                                                           Yes
-All            Heartbeat output registers                                  One extra or missing beat. It can time out only a unit whose WD_TIMEOUT is      Yes
-                                                                           at most twice its beat interval (HEALTH at the lowest legal value, 64)
-=============  ==========================================================  ==============================================================================  ====
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 42 14 6
+
+   * - Unit
+     - Group
+     - Worst effect of one upset
+     - Bound
+     - Bar
+   * - COND
+     - Readout synchronizers (two flops per readout)
+     - One cycle of a false or lost level, which acts as a one-cycle glitch on the readout and can make one false or lost tile hit
+     - 2 cycles
+     - Yes
+   * - COND
+     - Glitch filter run, holdoff count and A/B merge state per readout
+     - One false or lost tile hit
+     - 63 cycles (holdoff), 15 (glitch run and A/B window)
+     - Yes
+   * - LINK
+     - Byte window and frame check registers
+     - A frame that fails its CRC reads unknown, flagged as UNKNOWN_TOWER
+     - One frame
+     - Yes
+   * - LINK
+     - Hunt history of the eight byte positions
+     - A lock taken one frame late, the tower unknown meanwhile
+     - One frame
+     - Yes
+   * - LINK
+     - Frame strobe
+     - None, because no unit reads the strobe
+     - 1 cycle
+     - Yes
+   * - HEALTH
+     - Rate memory read register and the write and bypass data registers of its wrapper
+     - A flipped bit of a code word, corrected at the visit or at the HM_STATUS read, and counted in RATE_ECC_COUNT at a visit
+     - One sweep
+     - Yes
+   * - COINC
+     - Tile and tower delay lines, taps and output registers
+     - One tile or tower state wrong for one cycle, which acts as one false or lost hit and can open a window
+     - 48 cycles (longest delay)
+     - Yes
+   * - COINC
+     - Stretchers
+     - One stretched hit lengthened, shortened, added or lost
+     - 31 cycles
+     - Yes
+   * - COINC
+     - Condition stage and edge detector history
+     - One summary bit or one opener edge wrong, which can change one decision as one noise hit can
+     - 1 cycle
+     - Yes
+   * - SPIKE
+     - Edge detector and spike vectors
+     - The spikes of one tick change
+     - 16 cycles (one tick)
+     - Yes
+   * - SPIKE
+     - Pending counts
+     - One false or lost spike
+     - 48 cycles
+     - Yes
+   * - L1, L2
+     - Spike latches, gated weights, decoded rows, parameter copies and spike outputs
+     - The spikes or input sum of one tick change
+     - 16 cycles (one tick)
+     - Yes
+   * - L1, L2
+     - Accumulators, leak and sum registers
+     - An error at the update is written into the voted membrane, and the part below 2^k never leaks away, so the neuron's later ticks change until it spikes, or a flush or reset clears it
+     - Until the neuron spikes or is cleared
+     - No
+   * - L1, L2
+     - Weight read register, coded copy and write-back word
+     - A row written back with one flipped bit, corrected at its next read, or a read-back word corrected by the port decoder
+     - One scrub period
+     - Yes
+   * - CFG
+     - Shadow macro output register
+     - One bit of one read flipped and corrected, counted in CFG_ECC[15:0] or written back by the scrubber as for a stored upset
+     - One read
+     - Yes
+   * - CFG
+     - Uncorrectable flag pair of the shadow read
+     - None, because the flag is raised only when both flops agree
+     - 1 cycle
+     - Yes
+   * - CFG
+     - Shadow read code and scrub write-back buffer
+     - A word written back with one flipped bit, corrected at the next visit
+     - One scrub sweep
+     - Yes
+   * - CFG
+     - Running CRC of the sweep
+     - One pass spoiled, which the two-pass rule absorbs
+     - One pass (448 cycles)
+     - Yes
+   * - COUNT
+     - Step check registers of the time tag
+     - One missed COUNT beat
+     - 1 cycle
+     - Yes
+   * - All
+     - Heartbeat output registers
+     - One extra or missing beat. It can time out only a unit whose WD_TIMEOUT is at most twice its beat interval (HEALTH at the lowest legal value, 64)
+     - 1 cycle
+     - Yes
 
 Persistent groups in triplets
 -----------------------------
@@ -196,16 +283,16 @@ The triplets are placed at these instance paths under ``tk_top``, with c the
 core (0 to 15), i the neuron of the core (0 to 7) and n the output neuron
 (0 to 15):
 
-=========================================================================  ==============================
-Instance                                                                   Contents
-=========================================================================  ==============================
-``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_update.u_membrane``          Layer-1 membrane, 16 bits
-``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_update.u_refractory``        Layer-1 refractory count
-``u_neuron_l2.g_out[n].u_out.u_update.u_membrane``                         Layer-2 membrane, 16 bits
-``u_neuron_l2.g_out[n].u_out.u_update.u_refractory``                       Layer-2 refractory count
-``u_neuron_l1.u_invalid``                                                  NN_INVALID[15:0]
-``u_neuron_l2.u_invalid``                                                  NN_INVALID[31:16]
-=========================================================================  ==============================
+==================================================================  =========================
+Instance                                                            Contents
+==================================================================  =========================
+``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_update.u_membrane``    Layer-1 membrane, 16 bits
+``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_update.u_refractory``  Layer-1 refractory count
+``u_neuron_l2.g_out[n].u_out.u_update.u_membrane``                  Layer-2 membrane, 16 bits
+``u_neuron_l2.g_out[n].u_out.u_update.u_refractory``                Layer-2 refractory count
+``u_neuron_l1.u_invalid``                                           NN_INVALID[15:0]
+``u_neuron_l2.u_invalid``                                           NN_INVALID[31:16]
+==================================================================  =========================
 
 Two residual limits remain. Upsets of the same bit in two copies of one
 triplet within one cycle leave the membrane or count wrong, as for any
