@@ -323,8 +323,10 @@ def prove(ident, build_dir):
         print("FAIL miter %s: sby %s (exit %d), see %s" % (ident, status or "gave no status",
                                                          proc.returncode, work))
         return False
-    print("PASS miter %s: %s and its mutant agree at every output from reset (%s, %s-step induction)" % (
-        ident, spec["top"][0], spec["engine"][0], spec["depth"][0]))
+    engine = spec["engine"][0]
+    method = "PDR" if engine.endswith("pdr") else "%s-step induction" % spec["depth"][0]
+    print("PASS miter %s: %s and its mutant agree at every output from reset (%s, %s)" % (
+        ident, spec["top"][0], engine, method))
     return True
 
 
