@@ -258,7 +258,11 @@ two in one weight row within one scrub period mark the row uncorrectable and
 raise WEIGHT_ECC, and two in one copy-pipeline triplet in one cycle can load a
 wrong active word that CFG_CRC, taken from the read-back, does not see. Two
 upsets in one queued message word send that word undefined, with QUEUE_UNCORR
-set in the message. Two upsets in one log entry within one walk (32 cycles
+set in the message. Two upsets in one rate memory word within one sweep make
+the word uncorrectable at its next visit, which then restarts that readout's
+count in an incomplete window, or takes its last count as 0 or its high time
+as the specification gives, with no flag. Two upsets in one in-flight entry
+make the event DEAD at the head of the queue, with a FLIGHT_ECC fault. Two upsets in one log entry within one walk (32 cycles
 while no entry is written) make the entry uncorrectable, and it reads with bit
 30 of its head register set.
 
