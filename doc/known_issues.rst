@@ -58,7 +58,7 @@ Implementation
 
 - The slack that ``make synth`` reports is timed before placement at ideal clocks with wires taken from the die area, which differs path by path from the estimate that synthesis builds for. The synthesis margin of ``syn/synth_margin.sdc`` covers that difference, and a unit's figure can still move by a few tenths of a nanosecond when other RTL changes.
 - The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. It now runs three particles and a TREADY stall (908 cycles after its origin), and took 201.8 s of wall time in the 6-core CI run of commit 1e0a05e, about 25 s of it the compile. Icarus runs the full block at a few cycles per second, and a case with a commit would take about 100 s more.
-- CI misses its time targets. A ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores (``taskset -c 2-7``, beside the 2-core run) against the 30-minute aim on 8, and on 2 cores (``taskset -c 0,1``) it had spent 1,689 s on the simulator builds and had not finished its tests after 52 minutes, when it was stopped, against the 60-minute limit. The largest items are the simulator builds (1,214 s on 6 cores, 1,689 s on 2; the top-level simulator alone 711 s and 714 s, because most of its build is serial), the tests (840 s on 6 cores) and the mutants (731 s on 6 cores, 470 s of it the PDR proof of M45). Before this release the top-level simulator took 2,984 s to build on 2 cores and the tests 43 minutes on 8. The cuts made were a simulator without forced triplet copies (about half the run time of a top-level case), shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, and lint and the proofs beside the tests. Levers not yet tried: building the simulators without the constant-selected branches of ``tk_cfg_active.v``, which hold more than half of the coverage points, a lighter optimization of the unit simulators, and splitting the serial part of the top-level build.
+- CI misses its time targets. A ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores (``taskset -c 2-7``, beside the 2-core run) against the 30-minute aim on 8, and on 2 cores (``taskset -c 0,1``) it spent 1,689 s on the simulator builds and 2,768 s on the tests (all passed) and was stopped after 76 minutes, before the mutants, against the 60-minute limit. The largest items are the simulator builds (1,214 s on 6 cores, 1,689 s on 2; the top-level simulator alone 711 s and 714 s, because most of its build is serial), the tests (840 s on 6 cores) and the mutants (731 s on 6 cores, 470 s of it the PDR proof of M45). Before this release the top-level simulator took 2,984 s to build on 2 cores and the tests 43 minutes on 8. The cuts made were a simulator without forced triplet copies (about half the run time of a top-level case), shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, and lint and the proofs beside the tests. Levers not yet tried: building the simulators without the constant-selected branches of ``tk_cfg_active.v``, which hold more than half of the coverage points, a lighter optimization of the unit simulators, and splitting the serial part of the top-level build.
 - tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
 - tk_cfg ends with 0.197 ns of hold slack at the fast corner, 3 ps under the 0.2 ns margin though not negative, because the extracted wires take back up to 0.1 ns of what hold repair aims at (0.3 ns).
 - The layouts, equivalence proofs and gate-level runs of ``make pnr``, ``make equiv`` and ``make gates`` predate the registered dead state, the triplets of the persistent counters, neuron state, rate memory writes and drop count, the coded weight copy, the log walks and the corrected-error counts, and were not run again on this RTL. ``make pnr`` was run as its steps (``make pnr-UNIT`` and ``make equiv-UNIT`` for every unit, then the layout report check), not as the one command, on commits c4c16ff (tk_coinc, tk_neuron_l1), fa3d561 (tk_trigger) and b8eda3b (the others).
