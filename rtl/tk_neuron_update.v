@@ -31,47 +31,63 @@ module tk_neuron_update #(
   reg [`TK_REFR_W-1:0] refr_next;
   reg spike_reg;
   reg spike_next;
-  reg [MW-1:0] leaked_reg;
-  reg [SUM_W-1:0] sum_reg;
 
-  // Keep a local copy of the leak shift per neuron, which takes the voter and
-  // its fanout off the shifter select. The shift changes only in a commit,
-  // whose flush clears the membrane. Synthesis would merge the equal copies.
-  (* keep *)
-  reg [`TK_LEAK_W-1:0] leak_reg;
+  // The registers of the update datapath (leak shift, shifted membrane, leak
+  // term and sum) are triplets. A single upset in any of them at the update
+  // would otherwise be written into the voted membrane, where the part of the
+  // error below 2^k never leaks away.
+  wire leak_mismatch;
+  wire shifted_mismatch;
+  wire leaked_mismatch;
+  wire sum_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      leak_reg <= {`TK_LEAK_W{1'b0}};
-    end else begin
-      leak_reg <= leak_i;
-    end
-  end
+  // Keep a local copy of the leak shift per neuron, which takes the
+  // configuration voter and its fanout off the shifter select. The shift
+  // changes only in a commit, whose flush clears the membrane.
+  wire [`TK_LEAK_W-1:0] leak_reg;
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_LEAK_W)
+  ) u_leak (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (leak_i),
+      .q_o       (leak_reg),
+      .mismatch_o(leak_mismatch)
+  );
 
   // Shift the membrane a cycle ahead of the leak subtract. The membrane
   // changes only in the update cycle or a clear, and the next calc cycle is
-  // many cycles later, so leaked_reg still settles well before it is summed.
-  reg [MW-1:0] shifted_reg;
+  // many cycles later, so the leak term still settles well before it is summed.
+  wire [MW-1:0] shifted_reg;
   wire signed [MW-1:0] shifted = $signed(membrane_reg) >>> leak_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n || clear_i) begin
-      shifted_reg <= {MW{1'b0}};
-    end else begin
-      shifted_reg <= $unsigned(shifted);
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(MW)
+  ) u_shifted (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (clear_i ? {MW{1'b0}} : $unsigned(shifted)),
+      .q_o       (shifted_reg),
+      .mismatch_o(shifted_mismatch)
+  );
 
   // Leak term v - (v >>> k), always within the membrane range
+  wire [MW-1:0] leaked_reg;
   wire [MW-1:0] leaked = membrane_reg - shifted_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n || clear_i) begin
-      leaked_reg <= {MW{1'b0}};
-    end else begin
-      leaked_reg <= leaked;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(MW)
+  ) u_leaked (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (clear_i ? {MW{1'b0}} : leaked),
+      .q_o       (leaked_reg),
+      .mismatch_o(leaked_mismatch)
+  );
 
   // Add the tick input without overflow
   wire [SUM_W-1:0] leaked_wide = {{(SUM_W - MW) {leaked_reg[MW-1]}}, leaked_reg};
@@ -85,14 +101,18 @@ module tk_neuron_update #(
 
   assign sum_leaked = leaked_wide + input_wide;
   wire [SUM_W-1:0] sum_next = clear_i ? input_wide : sum_leaked;
+  wire [SUM_W-1:0] sum_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sum_reg <= {SUM_W{1'b0}};
-    end else if (calc_i) begin
-      sum_reg <= sum_next;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(SUM_W)
+  ) u_sum (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (calc_i),
+      .d_i       (sum_next),
+      .q_o       (sum_reg),
+      .mismatch_o(sum_mismatch)
+  );
 
   // Clamp to 16 bits
   wire sum_high = !sum_reg[SUM_W-1] && (sum_reg[SUM_W-2:MW-1] != {(SUM_W - MW) {1'b0}});
@@ -163,6 +183,7 @@ module tk_neuron_update #(
   end
 
   assign spike_o = spike_reg;
-  assign mismatch_o = membrane_mismatch || refr_mismatch;
+  assign mismatch_o = membrane_mismatch || refr_mismatch || leak_mismatch || shifted_mismatch
+      || leaked_mismatch || sum_mismatch;
 
 endmodule
