@@ -241,6 +241,19 @@ module tb_neuron_core;
     return int'($signed(v));
   endfunction
 
+  function automatic int refractory_of(int i);
+    case (i)
+      0: return int'(dut.g_neuron[0].u_update.refr_reg);
+      1: return int'(dut.g_neuron[1].u_update.refr_reg);
+      2: return int'(dut.g_neuron[2].u_update.refr_reg);
+      3: return int'(dut.g_neuron[3].u_update.refr_reg);
+      4: return int'(dut.g_neuron[4].u_update.refr_reg);
+      5: return int'(dut.g_neuron[5].u_update.refr_reg);
+      6: return int'(dut.g_neuron[6].u_update.refr_reg);
+      default: return int'(dut.g_neuron[7].u_update.refr_reg);
+    endcase
+  endfunction
+
   // Cycle count, cycle 0 after reset
   int cyc = -8;
 
@@ -252,7 +265,9 @@ module tb_neuron_core;
     end
   end
 
-  // Check the spikes and membranes of tick k at 16k + 38
+  // Check the spikes, membranes and refractory counts of tick k at 16k + 38
+  int value_errors = 0;
+
   always @(negedge clk) begin
     int k;
     if (cyc >= 38 && (cyc % 16) == 6) begin
@@ -260,12 +275,17 @@ module tb_neuron_core;
       ref_tick(k);
       if (k >= ref_first_tick) begin
         for (int i = 0; i < N_NPC; i++) begin
+          int membrane;
+          int refractory;
+          membrane   = membrane_of(i);
+          refractory = refractory_of(i);
           checks++;
-          if (spikes[i] !== ref_spike[i] || membrane_of(i) != ref_v[i]) begin
+          if (spikes[i] !== ref_spike[i] || membrane != ref_v[i] || refractory != ref_rc[i]) begin
             errors++;
+            value_errors++;
             if (errors < 10) begin
-              $display("ERROR tick %0d neuron %0d: spike %b/%b membrane %0d/%0d", k, i, spikes[i],
-                       ref_spike[i], membrane_of(i), ref_v[i]);
+              $display("ERROR tick %0d neuron %0d: spike %b/%b membrane %0d/%0d refractory %0d/%0d",
+                       k, i, spikes[i], ref_spike[i], membrane, ref_v[i], refractory, ref_rc[i]);
             end
           end
         end
@@ -409,12 +429,49 @@ module tb_neuron_core;
     end
   endtask
 
+  // Flip one bit of one copy of a neuron's update datapath triplet
+`define TB_FLIP_NEURON(n, field, copy, b) \
+    case (n) \
+      0: `TB_FLIP_STATE(0, field, copy, b) \
+      1: `TB_FLIP_STATE(1, field, copy, b) \
+      2: `TB_FLIP_STATE(2, field, copy, b) \
+      3: `TB_FLIP_STATE(3, field, copy, b) \
+      4: `TB_FLIP_STATE(4, field, copy, b) \
+      5: `TB_FLIP_STATE(5, field, copy, b) \
+      6: `TB_FLIP_STATE(6, field, copy, b) \
+      default: `TB_FLIP_STATE(7, field, copy, b) \
+    endcase
+
+  localparam int PATH_LEAK = 0;
+  localparam int PATH_SHIFTED = 1;
+  localparam int PATH_LEAKED = 2;
+  localparam int PATH_SUM = 3;
+
+  task automatic flip_path(int n, int path, int copy, int b);
+    case (path)
+      PATH_LEAK: `TB_FLIP_NEURON(n, u_leak, copy, b % `TK_LEAK_W)
+      PATH_SHIFTED: `TB_FLIP_NEURON(n, u_shifted, copy, b % `TK_MEMBRANE_W)
+      PATH_LEAKED: `TB_FLIP_NEURON(n, u_leaked, copy, b % `TK_MEMBRANE_W)
+      PATH_SUM: `TB_FLIP_NEURON(n, u_sum, copy, b % (`TK_MEMBRANE_W + 2))
+      default: $fatal(1, "no datapath register %0d", path);
+    endcase
+  endtask
+
+  // Phase in which each datapath register feeds the update: the leak shift
+  // two cycles before calc, the shifted membrane one before, the leak term at
+  // calc and the sum at the update
+  function automatic int path_phase(int path);
+    return 2 + path;
+  endfunction
+
   initial begin
     int k;
     int j;
     int flips;
     int mark_before;
     int corr_before;
+    int path_errors_before;
+    int feeding_flips;
     void'($value$plusargs("seed=%d", seed));
     rng_state = 32'h9E37_79B9 ^ seed;
     for (int i = 0; i < N_NPC; i++) begin
@@ -571,6 +628,40 @@ module tb_neuron_core;
     if (upset_hits != flips) begin
       errors++;
       $display("ERROR %0d mismatch cycles at %0d state upsets", upset_hits, flips);
+    end
+
+    // Flip datapath copies, mostly in the cycles that feed calc and the update
+    $display("neuron_core: update datapath upsets at cycle %0d", cyc);
+    flips = 0;
+    feeding_flips = 0;
+    upset_hits = 0;
+    path_errors_before = value_errors;
+    for (int n = 0; n < 320; n++) begin
+      int path;
+      int place;
+      if (n == 160) begin
+        set_cfg(260, 12, 5, 1);
+      end
+      if (n % 160 == 0) begin
+        plan_spikes(current_tick(), current_tick() + 170, 45);
+        run_ticks(2);
+      end
+      path  = n % 4;
+      place = int'(rnd() % 4);
+      if (place < 2) wait_phase(path_phase(path));
+      else if (place == 2) wait_phase(2 + int'(rnd() % 4));
+      else wait_phase(int'(rnd() % 16));
+      if ((cyc % 16) == path_phase(path)) feeding_flips++;
+      flip_path(int'(rnd() % N_NPC), path, int'(rnd() % 3), int'(rnd() % 32));
+      upset_cycle[cyc] = 1'b1;
+      flips++;
+    end
+    run_ticks(3);
+    $display("neuron_core: %0d datapath upsets, %0d in their feeding phase, %0d value errors",
+             flips, feeding_flips, value_errors - path_errors_before);
+    if (upset_hits != flips) begin
+      errors++;
+      $display("ERROR %0d mismatch cycles at %0d datapath upsets", upset_hits, flips);
     end
 
     if (mismatch_cycles != 0) begin
