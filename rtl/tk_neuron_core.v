@@ -91,6 +91,7 @@ module tk_neuron_core #(
   wire [NB-1:0] bank_mismatch;
   reg [NB*N_NPC*WW-1:0] gated_reg;
   wire [N_NPC-1:0] update_mismatch;
+  wire [N_NPC-1:0] acc_mismatch;
 
   genvar m;
   genvar i;
@@ -141,30 +142,49 @@ module tk_neuron_core #(
     end
   end
 
-  // Copy the neuron parameters locally, as they change only in a commit
+  // Copy the neuron parameters locally, as they change only in a commit. The
+  // reset value and refractory count are written into the voted state at an
+  // update, so their copies are triplets. The threshold only decides a spike.
   reg [`TK_MEMBRANE_W-1:0] threshold_reg;
-  reg [`TK_MEMBRANE_W-1:0] reset_value_reg;
-  reg [`TK_REFR_W-1:0] refractory_reg;
+  wire [`TK_MEMBRANE_W-1:0] reset_value_reg;
+  wire [`TK_REFR_W-1:0] refractory_reg;
+  wire reset_value_mismatch;
+  wire refractory_value_mismatch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      threshold_reg   <= {`TK_MEMBRANE_W{1'b0}};
-      reset_value_reg <= {`TK_MEMBRANE_W{1'b0}};
-      refractory_reg  <= {`TK_REFR_W{1'b0}};
+      threshold_reg <= {`TK_MEMBRANE_W{1'b0}};
     end else begin
-      threshold_reg   <= cfg_threshold_i;
-      reset_value_reg <= cfg_reset_i;
-      refractory_reg  <= cfg_refractory_i;
+      threshold_reg <= cfg_threshold_i;
     end
   end
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_MEMBRANE_W)
+  ) u_reset_value (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (cfg_reset_i),
+      .q_o       (reset_value_reg),
+      .mismatch_o(reset_value_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_REFR_W)
+  ) u_refractory_value (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (cfg_refractory_i),
+      .q_o       (refractory_reg),
+      .mismatch_o(refractory_value_mismatch)
+  );
 
   // Accumulate and update each neuron
   generate
     for (i = 0; i < N_NPC; i = i + 1) begin : g_neuron
-      // Keep the accumulator, which synthesis otherwise merges into the sum
-      // stage and so chains the slot adders into the membrane sum
-      (* keep *)
-      reg [ACC_W-1:0] acc_reg;
+      wire [ACC_W-1:0] acc_reg;
       wire [WW-1:0] w0 = gated_reg[(0*N_NPC+i)*WW+:WW];
       wire [WW-1:0] w1 = gated_reg[(1*N_NPC+i)*WW+:WW];
       wire [WW-1:0] w2 = gated_reg[(2*N_NPC+i)*WW+:WW];
@@ -174,15 +194,19 @@ module tk_neuron_core #(
           {{(GSUM_W - WW) {w2[WW-1]}}, w2} + {{(GSUM_W - WW) {w3[WW-1]}}, w3};
       wire [ACC_W-1:0] slot_wide = {{(ACC_W - GSUM_W) {slot_sum[GSUM_W-1]}}, slot_sum};
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          acc_reg <= {ACC_W{1'b0}};
-        end else if (first) begin
-          acc_reg <= slot_wide;
-        end else begin
-          acc_reg <= acc_reg + slot_wide;
-        end
-      end
+      // Accumulate in a triplet, because the sum of the tick is written into
+      // the voted membrane. The kept copies also stop synthesis from merging
+      // the accumulator into the sum stage and chaining the slot adders on.
+      tk_tmr_reg #(
+          .WIDTH(ACC_W)
+      ) u_acc (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .load_i    (1'b1),
+          .d_i       (first ? slot_wide : acc_reg + slot_wide),
+          .q_o       (acc_reg),
+          .mismatch_o(acc_mismatch[i])
+      );
 
       tk_neuron_update #(
           .IN_W(ACC_W)
@@ -214,7 +238,8 @@ module tk_neuron_core #(
   assign uncorr_o = |bank_double;
   assign corrected_o = {2'b00, bank_corrected[0]} + {2'b00, bank_corrected[1]} +
       {2'b00, bank_corrected[2]} + {2'b00, bank_corrected[3]};
-  assign mismatch_o = phase_mismatch || (|bank_mismatch) || (|update_mismatch);
+  assign mismatch_o = phase_mismatch || (|bank_mismatch) || (|update_mismatch) || (|acc_mismatch)
+      || reset_value_mismatch || refractory_value_mismatch;
   assign new_mark_o = {2'b00, bank_new_mark[0]} + {2'b00, bank_new_mark[1]} +
       {2'b00, bank_new_mark[2]} + {2'b00, bank_new_mark[3]};
 

@@ -153,38 +153,62 @@ module tk_neuron_out #(
     end
   end
 
-  // Keep the accumulator, which synthesis otherwise merges into the sum
-  // stage and so chains the row adders into the membrane sum
-  (* keep *)
-  reg  [ACC_W-1:0] acc_reg;
+  // Accumulate in a triplet, because the sum of the tick is written into the
+  // voted membrane. The kept copies also stop synthesis from merging the
+  // accumulator into the sum stage and chaining the row adders on.
+  wire [ACC_W-1:0] acc_reg;
   wire [ACC_W-1:0] row_wide = {{(ACC_W - ROW_SUM_W) {row_sum[ROW_SUM_W-1]}}, row_sum};
+  wire acc_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      acc_reg <= {ACC_W{1'b0}};
-    end else if (first) begin
-      acc_reg <= row_wide;
-    end else begin
-      acc_reg <= acc_reg + row_wide;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(ACC_W)
+  ) u_acc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (first ? row_wide : acc_reg + row_wide),
+      .q_o       (acc_reg),
+      .mismatch_o(acc_mismatch)
+  );
 
-  // Copy the neuron parameters locally, as they change only in a commit
+  // Copy the neuron parameters locally, as they change only in a commit. The
+  // reset value and refractory count are written into the voted state at an
+  // update, so their copies are triplets. The threshold only decides a spike.
   reg [`TK_MEMBRANE_W-1:0] threshold_reg;
-  reg [`TK_MEMBRANE_W-1:0] reset_value_reg;
-  reg [`TK_REFR_W-1:0] refractory_reg;
+  wire [`TK_MEMBRANE_W-1:0] reset_value_reg;
+  wire [`TK_REFR_W-1:0] refractory_reg;
+  wire reset_value_mismatch;
+  wire refractory_value_mismatch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      threshold_reg   <= {`TK_MEMBRANE_W{1'b0}};
-      reset_value_reg <= {`TK_MEMBRANE_W{1'b0}};
-      refractory_reg  <= {`TK_REFR_W{1'b0}};
+      threshold_reg <= {`TK_MEMBRANE_W{1'b0}};
     end else begin
-      threshold_reg   <= cfg_threshold_i;
-      reset_value_reg <= cfg_reset_i;
-      refractory_reg  <= cfg_refractory_i;
+      threshold_reg <= cfg_threshold_i;
     end
   end
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_MEMBRANE_W)
+  ) u_reset_value (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (cfg_reset_i),
+      .q_o       (reset_value_reg),
+      .mismatch_o(reset_value_mismatch)
+  );
+
+  tk_tmr_reg #(
+      .WIDTH(`TK_REFR_W)
+  ) u_refractory_value (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (cfg_refractory_i),
+      .q_o       (refractory_reg),
+      .mismatch_o(refractory_value_mismatch)
+  );
 
   tk_neuron_update #(
       .IN_W(ACC_W)
@@ -208,6 +232,7 @@ module tk_neuron_out #(
   assign rd_single_o = bank_single;
   assign rd_double_o = bank_double;
   assign uncorr_o = bank_double && row_used;
-  assign mismatch_o = phase_mismatch || bank_mismatch || update_mismatch;
+  assign mismatch_o = phase_mismatch || bank_mismatch || update_mismatch || acc_mismatch
+      || reset_value_mismatch || refractory_value_mismatch;
 
 endmodule
