@@ -442,10 +442,36 @@ module tb_neuron_core;
       default: `TB_FLIP_STATE(7, field, copy, b) \
     endcase
 
+  // Flip one bit of one copy of a core triplet
+`define TB_FLIP_COPY(scope, copy, b) \
+    case (copy) \
+      0: scope.copy0_reg[b] = ~scope.copy0_reg[b]; \
+      1: scope.copy1_reg[b] = ~scope.copy1_reg[b]; \
+      default: scope.copy2_reg[b] = ~scope.copy2_reg[b]; \
+    endcase
+
+  localparam int ACC_W = WW + $clog2(`TK_AXONS);
   localparam int PATH_LEAK = 0;
   localparam int PATH_SHIFTED = 1;
   localparam int PATH_LEAKED = 2;
   localparam int PATH_SUM = 3;
+  localparam int PATH_ACC = 4;
+  localparam int PATH_RESET_VALUE = 5;
+  localparam int PATH_REFRACTORY_VALUE = 6;
+  localparam int PATHS = 7;
+
+  task automatic flip_acc(int n, int copy, int b);
+    case (n)
+      0: `TB_FLIP_COPY(dut.g_neuron[0].u_acc, copy, b)
+      1: `TB_FLIP_COPY(dut.g_neuron[1].u_acc, copy, b)
+      2: `TB_FLIP_COPY(dut.g_neuron[2].u_acc, copy, b)
+      3: `TB_FLIP_COPY(dut.g_neuron[3].u_acc, copy, b)
+      4: `TB_FLIP_COPY(dut.g_neuron[4].u_acc, copy, b)
+      5: `TB_FLIP_COPY(dut.g_neuron[5].u_acc, copy, b)
+      6: `TB_FLIP_COPY(dut.g_neuron[6].u_acc, copy, b)
+      default: `TB_FLIP_COPY(dut.g_neuron[7].u_acc, copy, b)
+    endcase
+  endtask
 
   task automatic flip_path(int n, int path, int copy, int b);
     case (path)
@@ -453,15 +479,24 @@ module tb_neuron_core;
       PATH_SHIFTED: `TB_FLIP_NEURON(n, u_shifted, copy, b % `TK_MEMBRANE_W)
       PATH_LEAKED: `TB_FLIP_NEURON(n, u_leaked, copy, b % `TK_MEMBRANE_W)
       PATH_SUM: `TB_FLIP_NEURON(n, u_sum, copy, b % (`TK_MEMBRANE_W + 2))
+      PATH_ACC: flip_acc(n, copy, b % ACC_W);
+      PATH_RESET_VALUE: `TB_FLIP_COPY(dut.u_reset_value, copy, b % `TK_MEMBRANE_W)
+      PATH_REFRACTORY_VALUE: `TB_FLIP_COPY(dut.u_refractory_value, copy, b % `TK_REFR_W)
       default: $fatal(1, "no datapath register %0d", path);
     endcase
   endtask
 
-  // Phase in which each datapath register feeds the update: the leak shift
-  // two cycles before calc, the shifted membrane one before, the leak term at
-  // calc and the sum at the update
+  // Phase in which each register feeds the update: the leak shift two cycles
+  // before calc, the shifted membrane one before, the leak term and the
+  // accumulator at calc, and the sum and parameter copies at the update
   function automatic int path_phase(int path);
-    return 2 + path;
+    case (path)
+      PATH_LEAK: return 2;
+      PATH_SHIFTED: return 3;
+      PATH_LEAKED: return 4;
+      PATH_ACC: return 4;
+      default: return 5;
+    endcase
   endfunction
 
   initial begin
@@ -636,17 +671,17 @@ module tb_neuron_core;
     feeding_flips = 0;
     upset_hits = 0;
     path_errors_before = value_errors;
-    for (int n = 0; n < 320; n++) begin
+    for (int n = 0; n < 64 * PATHS; n++) begin
       int path;
       int place;
-      if (n == 160) begin
+      if (n == 32 * PATHS) begin
         set_cfg(260, 12, 5, 1);
       end
-      if (n % 160 == 0) begin
-        plan_spikes(current_tick(), current_tick() + 170, 45);
+      if (n % (32 * PATHS) == 0) begin
+        plan_spikes(current_tick(), current_tick() + 32 * PATHS + 10, 45);
         run_ticks(2);
       end
-      path  = n % 4;
+      path  = n % PATHS;
       place = int'(rnd() % 4);
       if (place < 2) wait_phase(path_phase(path));
       else if (place == 2) wait_phase(2 + int'(rnd() % 4));
