@@ -132,15 +132,15 @@ Unprotected flops
      - 48 cycles
      - Yes
    * - L1, L2
-     - Spike latches, gated weights, decoded rows, parameter copies and spike outputs
+     - Spike latches, gated weights, decoded rows and spike outputs
      - The spikes or input sum of one tick change
      - 16 cycles (one tick)
      - Yes
    * - L1, L2
-     - Accumulators, leak and sum registers
-     - An error at the update is written into the voted membrane, and the part below 2^k never leaks away, so the neuron's later ticks change until it spikes, or a flush or reset clears it
-     - Until the neuron spikes or is cleared
-     - No
+     - Threshold copy of each core and output neuron
+     - One spike decision at an update is wrong, which acts as one false or lost spike
+     - 16 cycles (one tick)
+     - Yes
    * - L1, L2
      - Weight read register, coded copy and write-back word
      - A row written back with one flipped bit, corrected at its next read, or a read-back word corrected by the port decoder
@@ -298,13 +298,46 @@ Instance                                                            Contents
 ``u_neuron_l2.u_invalid``                                           NN_INVALID[31:16]
 ==================================================================  =========================
 
-Two residual limits remain. Upsets of the same bit in two copies of one
-triplet within one cycle leave the membrane or count wrong, as for any
-triplet. The datapath that computes the next membrane is still plain (the
-accumulator, the leak shift and subtract, and the clamped sum), so an upset
-in one of its registers in the cycles that feed an update writes a wrong
-value into the voted membrane. Such an error decays only through the leak,
-and never below 2^k, so it keeps the neural path in the blocking known issue.
+The registers that compute the next membrane are triplets as well, because
+an upset in any of them in the cycles that feed an update would be written
+into the voted membrane or count, where the part of the error below 2^k never
+leaks away. They are the leak shift copy, the shifted membrane, the leak term
+and the sum of each neuron, its tick accumulator, and the copies of the reset
+value and refractory count of each core and output neuron. The sum loads at
+calc and refreshes from its vote otherwise. The others load in every cycle,
+so a flipped copy is replaced at the next clock edge. Each upset is counted
+once in UPSET_COUNT of its layer. These triplets add 20,320 flops: 132 for
+each layer-1 neuron, 40 for each layer-1 core and 174 for each output neuron.
+Each puts one vote ahead of the logic it feeds (the shifter select, the
+subtract, the tick adder, the clamp and threshold compare, and the membrane
+and count selects), and the accumulator's vote sits inside its accumulate
+loop. The threshold copy stays a plain flop, because its upset changes only
+one spike decision.
+
+================================================================  ==============================================
+Instance                                                          Contents
+================================================================  ==============================================
+``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_update.u_leak``      Leak shift, 4 bits, read two cycles before calc
+``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_update.u_shifted``   Shifted membrane, 16 bits, read one cycle
+                                                                  before calc
+``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_update.u_leaked``    Leak term, 16 bits, read at calc
+``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_update.u_sum``       Sum, 18 bits, clamped at the update
+``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_acc``                Tick input sum, 12 bits, read at calc
+``u_neuron_l1.g_core[c].u_core.u_reset_value``                    Membrane reset value, 16 bits
+``u_neuron_l1.g_core[c].u_core.u_refractory_value``               Refractory count loaded at a spike, 4 bits
+``u_neuron_l2.g_out[n].u_out.u_update.u_leak``                    As in layer 1
+``u_neuron_l2.g_out[n].u_out.u_update.u_shifted``                 As in layer 1
+``u_neuron_l2.g_out[n].u_out.u_update.u_leaked``                  As in layer 1
+``u_neuron_l2.g_out[n].u_out.u_update.u_sum``                     As in layer 1
+``u_neuron_l2.g_out[n].u_out.u_acc``                              Tick input sum, 13 bits, read at calc
+``u_neuron_l2.g_out[n].u_out.u_reset_value``                      As in layer 1
+``u_neuron_l2.g_out[n].u_out.u_refractory_value``                 As in layer 1
+================================================================  ==============================================
+
+Calc falls one cycle before the update, in phase 4 of layer 1 and phase 8 of
+layer 2. Upsets of the same bit in two copies of one triplet within one cycle
+leave the membrane or count wrong, or, in a cycle that feeds an update, write
+a wrong value into it. This is the residual limit of the neuron state.
 
 Weight write-back and read-back
 -------------------------------
@@ -345,6 +378,13 @@ memory arrays, so the unprotected flops above are not upset at the top level.
 The voted synchronizer has a leaf test of its own (``leaf_sync_vote`` and
 ``leaf_sync_vote_iv``) that flips each of its flops in turn and checks the
 voted output every cycle.
+
+The ``neuron_core`` unit test flips single copies of the datapath,
+accumulator and parameter copy triplets of a layer-1 core, over half of them
+in the cycle in which the register feeds calc or the update. It checks spikes,
+membranes and refractory counts at every tick against its own model, and the
+mismatch output in the cycle of each flip. No test flips these triplets in
+layer 2, and no top-level case names them.
 
 The log walk has a leaf test (``leaf_log_fifo``) that runs the log FIFO at the
 sizes of both logs and at four entries against a model of its slots, with
