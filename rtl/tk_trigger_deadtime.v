@@ -85,8 +85,17 @@ module tk_trigger_deadtime (
 
   assign unit_dead = local_rst_i || settle_i || out_settle_i;
 
-  // A decision registered now takes effect in the next cycle, so look one cycle ahead
-  assign event_dead_o = busy_sync || (deadtime_next != {DT_W{1'b0}}) || !msg_room_i || unit_dead;
+  // A decision registered now takes effect in the next cycle, so look one
+  // cycle ahead. Take the next count's zero test from the branch terms rather
+  // than from deadtime_next, which keeps the legality compare off the select
+  // and the zero reduction. A local reset is already in unit_dead, and an
+  // illegal count is above its load, so never zero.
+  wire next_count_live;
+
+  assign next_count_live = !count_legal ||
+      (accept_i ? (cfg_deadtime_i != {DT_W{1'b0}}) : (deadtime_count[DT_W-1:1] != {(DT_W - 1) {1'b0}}));
+
+  assign event_dead_o = busy_sync || next_count_live || !msg_room_i || unit_dead;
 
   wire cycle_dead = busy_dead || (deadtime_count != {DT_W{1'b0}}) || room_dead ||
       commit_inhibit_i || unit_inhibit_i || unit_dead;
