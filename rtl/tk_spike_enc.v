@@ -91,7 +91,7 @@ module tk_spike_enc #(
   end
 
   wire [N_SPK-1:0] hit = spike_in_i & ~prev_reg;
-  wire quiet = hold_i || flush_i || local_rst_i;
+  wire quiet = hold_i || flush_i || local_rst_i || settle_i;
 
   // Pending counts, one spike per tick and at most three waiting
   reg [PW*N_SPK-1:0] pend_reg;

@@ -40,7 +40,7 @@ module tk_spike_enc_chk #(
   // Quiet cycles neither drop nor spike
   a_quiet_no_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hold_i || flush_i || local_rst_i |-> drop_now == {N_SPK{1'b0}} && spike_now == {N_SPK{1'b0}});
+      hold_i || flush_i || local_rst_i || settle_i |-> drop_now == {N_SPK{1'b0}} && spike_now == {N_SPK{1'b0}});
   a_held_vector_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_reg && hold_i |=> spk_vec_o == {N_SPK{1'b0}});
