@@ -23,13 +23,17 @@ MACRO_MODELS := $(wildcard dv/models/RM_*.v)
 COVERAGE ?= 1
 COV_DIR := $(BUILD)/coverage
 COV_DATA := $(abspath $(COV_DIR))/data
-COV_VFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COV_VLT := $(COV_DIR)/exclusions.vlt
+COV_VFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(COV_VLT))
 cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
 
 # Create the data folder up front, since a simulator that cannot write its
-# coverage file fails the test
+# coverage file fails the test. Write the coverage exclusions as a Verilator
+# file on every run, so that its line numbers follow the sources.
 ifeq ($(COVERAGE),1)
 $(shell mkdir -p $(COV_DATA))
+COV_VLT_ERROR := $(shell $(PYTHON) dv/coverage/report.py --write-vlt $(COV_VLT))
+$(if $(COV_VLT_ERROR),$(error $(COV_VLT_ERROR)))
 endif
 
 # Cache compiled C++ across simulators, mutant copies and runs
@@ -52,6 +56,11 @@ PREBUILD :=
 -include formal/formal.mk
 -include tools/tb_team.mk
 -include tools/formal_sim.mk
+
+# Rebuild the coverage simulators when the exclusions change
+ifeq ($(COVERAGE),1)
+$(filter $(BUILD)/%,$(filter-out $(BUILD)/model/%,$(PREBUILD))) $(TB_VLT): $(COV_VLT)
+endif
 
 # Start the longest runs first, so that the last jobs end together
 TESTS_FIRST += tb_upset_100k tb_upset_weight_port tb_upset_apb neural tb_upset_health tb_flush_phases \
