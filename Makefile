@@ -7,6 +7,9 @@ TOP ?= tk_top
 JOBS ?= $(shell nproc)
 # Compile jobs of one unit simulator build
 UNIT_JOBS ?= 2
+# Unit simulators whose runs take seconds compile their per-cycle C++ without
+# optimization, since at -Os the build costs many times what the runs save
+UNIT_NO_OPT := -MAKEFLAGS OPT_FAST=-O0
 
 VERILATOR ?= verilator
 IVERILOG ?= iverilog

@@ -17,7 +17,7 @@ $(COUNTERS_SIM): $(COUNTERS_RTL) $(COUNTERS_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
 	@echo "Building the counters testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_counters --Mdir $(@D) \
-		-o Vtb_counters -j $(UNIT_JOBS) -CFLAGS -O1 $(COV_VFLAGS) $(COUNTERS_RTL) $(COUNTERS_TB) > $(@D).build.log 2>&1 \
+		-o Vtb_counters -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(COUNTERS_RTL) $(COUNTERS_TB) > $(@D).build.log 2>&1 \
 		|| (tail -n 30 $(@D).build.log; echo "FAIL counters: build"; exit 1)
 
 $(addprefix test-,$(COUNTERS_TESTS)): test-%: $(COUNTERS_SIM)

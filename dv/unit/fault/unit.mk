@@ -20,7 +20,7 @@ $(BUILD)/fault/tb/Vtb_fault: $(FAULT_RTL) $(FAULT_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
 	@echo "Building the fault manager testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl \
-		--top-module tk_fault_mgr_tb --Mdir $(@D)/obj -o ../Vtb_fault -j $(UNIT_JOBS) $(COV_VFLAGS) \
+		--top-module tk_fault_mgr_tb --Mdir $(@D)/obj -o ../Vtb_fault -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) \
 		$(FAULT_RTL) $(FAULT_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL fault_mgr: build failed"; exit 1)
 
@@ -47,7 +47,7 @@ $(BUILD)/fault/upset_tb/Vtb_upset_count: $(UPSET_COUNT_RTL) $(UPSET_COUNT_TB) rt
 	@mkdir -p $(@D)
 	@echo "Building the upset count testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl \
-		--top-module tk_upset_count_tb --Mdir $(@D)/obj -o ../Vtb_upset_count -j $(UNIT_JOBS) $(COV_VFLAGS) \
+		--top-module tk_upset_count_tb --Mdir $(@D)/obj -o ../Vtb_upset_count -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) \
 		$(UPSET_COUNT_RTL) $(UPSET_COUNT_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL upset_count: build failed"; exit 1)
 

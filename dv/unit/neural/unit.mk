@@ -18,7 +18,7 @@ $(BUILD)/neural/neural/Vtb_neural: $(NEURAL_RTL) $(NEURAL_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
 	@echo "Building neural in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl $(NEURAL_RTL_EXTRA) \
-		--top-module tb_neural --Mdir $(@D) -o Vtb_neural -j $(UNIT_JOBS) $(COV_VFLAGS) \
+		--top-module tb_neural --Mdir $(@D) -o Vtb_neural -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) \
 		$(NEURAL_RTL) $(NEURAL_TB) > $(@D).build.log 2>&1 \
 		|| (tail -n 30 $(@D).build.log; echo "FAIL neural: build"; exit 1)
 
