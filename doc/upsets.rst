@@ -383,8 +383,10 @@ The ``neuron_core`` unit test flips single copies of the datapath,
 accumulator and parameter copy triplets of a layer-1 core, over half of them
 in the cycle in which the register feeds calc or the update. It checks spikes,
 membranes and refractory counts at every tick against its own model, and the
-mismatch output in the cycle of each flip. No test flips these triplets in
-layer 2, and no top-level case names them.
+mismatch output in the cycle of each flip. At the top level,
+``tb_upset_neuron_datapath`` flips copies of the same triplets in both layers
+every 2 to 5 cycles, so that every tick phase is hit, and checks decisions,
+messages and UPSET_COUNT of both layers against the model.
 
 The log walk has a leaf test (``leaf_log_fifo``) that runs the log FIFO at the
 sizes of both logs and at four entries against a model of its slots, with
