@@ -4,6 +4,7 @@ from tkmodel import casekit
 from tkmodel import config as C
 from tkmodel import upsetcount as U
 from tkmodel import watchdog as W
+from tkmodel.neural import TICK
 
 # Name patterns of each group. Every glob must match at least one triplet, so a
 # case fails until its group is built as named.
@@ -28,10 +29,25 @@ GROUPS = {
         "*.u_neuron_l2.g_out*.u_update.u_refractory",
         "*.u_neuron_l2.u_invalid",
     ],
+    "neuron_datapath": [
+        "*.u_neuron_l1.g_core*.u_update.u_leak",
+        "*.u_neuron_l1.g_core*.u_update.u_shifted",
+        "*.u_neuron_l1.g_core*.u_update.u_leaked",
+        "*.u_neuron_l1.g_core*.u_update.u_sum",
+        "*.u_neuron_l2.g_out*.u_update.u_leak",
+        "*.u_neuron_l2.g_out*.u_update.u_shifted",
+        "*.u_neuron_l2.g_out*.u_update.u_leaked",
+        "*.u_neuron_l2.g_out*.u_update.u_sum",
+    ],
 }
+GROUPS["neuron_datapath_l2"] = [glob for glob in GROUPS["neuron_datapath"] if ".u_neuron_l2." in glob]
 
 HM_FAST = [(C.HM_WINDOW, 16), (C.HM_HOT_ON, 20), (C.HM_HOT_OFF, 10), (C.HM_STUCK, 2048)]
 ACCESS_BOUND = 64
+
+# Tick phases of the membrane updates
+L1_UPDATE_PHASE = 5
+L2_UPDATE_PHASE = 9
 
 
 def _pattern(group):
@@ -48,12 +64,22 @@ def _start(stim, words=(), fields=(), weights=False):
     return origin, casekit.generator(stim)
 
 
+def _segments(every, group):
+    if isinstance(every, int):
+        return [(0, every, group)]
+    return [segment if len(segment) == 3 else segment + (group,) for segment in every]
+
+
 def _stream(stim, group, units, start, stop, every, seed):
-    """Upsets into one group, with the upset count of each of its units checked by the testbench."""
+    """Upsets into one group, with the upset count of each of its units checked by the testbench.
+
+    every is a spacing, or a list of segments (offset from start, spacing and
+    optionally a group of their own)."""
     lead = 8 * len(units) + 64
     for k, (glob, unit) in enumerate(units):
         stim.mismatch_mark(start - lead + 8 * k, U.UPSET_COUNT + 4 * unit, 0, 16, glob)
-    stim.upset_named(start, _pattern(group), every, seed)
+    for k, (offset, spacing, segment_group) in enumerate(_segments(every, group)):
+        stim.upset_named(start + offset, _pattern(segment_group), spacing, seed + k)
     stim.upset_named_off(stop)
     for k, (glob, unit) in enumerate(units):
         stim.mismatch_check(stop + 64 + 8 * k, U.UPSET_COUNT + 4 * unit, 0, 16, glob)
@@ -171,9 +197,63 @@ def upset_membranes(stim):
 upset_membranes.seed = 274
 
 
+def _flip_cycles(start, stop, every, group):
+    segments = _segments(every, group)
+    cycles = {}
+    for k, (offset, spacing, segment_group) in enumerate(segments):
+        end = start + segments[k + 1][0] if k + 1 < len(segments) else stop
+        cycles.setdefault(segment_group, []).extend(range(start + offset, end, spacing))
+    return cycles
+
+
+def upset_neuron_datapath(stim):
+    """Leak, shift, leaked and sum triplets of every neuron of both layers, hit at every tick phase."""
+    origin, gen = _start(stim, weights=True)
+    start = origin + 100
+    stop = origin + 20100
+
+    # Spacings 3 and 5 walk through every tick phase, and the two runs at
+    # spacing 2 take the even phases and then the odd ones. Layer 2 holds one
+    # target in nine, so the last run hits it alone.
+    every = [(0, 3), (4000, 2), (8001, 2), (12000, 5), (16000, 3, "neuron_datapath_l2")]
+    units = [("*.u_neuron_l1.*", W.L1), ("*.u_neuron_l2.*", W.L2)]
+    _stream(stim, "neuron_datapath", units, start, stop, every, 2705)
+    last = _physics(gen, origin + 200, stop, spacing=97)
+
+    # Count the flips that meet an update, and the neural activity under them
+    flips = _flip_cycles(start, stop, every, "neuron_datapath")
+    both = [c % TICK for c in flips["neuron_datapath"]]
+    second = [c % TICK for c in flips["neuron_datapath_l2"]]
+    model = casekit.predict(stim)
+    l1_ticks = [k for k in model.l1_out if start <= TICK * k < stop]
+    l2_ticks = [k for k in model.nn_out if start <= TICK * k < stop]
+    neural = [ev for ev in model.events if start <= ev.t0 < stop and ev.neural]
+    stim.note(
+        "%d flips drawn over both layers, %d at the layer-1 and %d at the layer-2 update phase"
+        % (len(both), both.count(L1_UPDATE_PHASE), both.count(L2_UPDATE_PHASE))
+    )
+    stim.note("%d flips into layer 2 alone, %d at its update phase" % (len(second), second.count(L2_UPDATE_PHASE)))
+    stim.note(
+        "%d ticks with layer-1 spikes, %d with output spikes, %d events with a neural vector"
+        % (len(l1_ticks), len(l2_ticks), len(neural))
+    )
+    if len(set(both)) < TICK or len(set(second)) < TICK:
+        raise SystemExit("upset_neuron_datapath: a tick phase has no flip")
+    if both.count(L1_UPDATE_PHASE) < 200 or second.count(L2_UPDATE_PHASE) < 50:
+        raise SystemExit("upset_neuron_datapath: too few flips in the update cycles")
+    if len(l2_ticks) < 30 or len(neural) < 30:
+        raise SystemExit("upset_neuron_datapath: the neural path is too quiet under the upsets")
+    _no_fault(stim)
+    casekit.finish(stim, last)
+
+
+upset_neuron_datapath.seed = 275
+
+
 CASES = {
     "upset_link_counters": upset_link_counters,
     "upset_coinc_period": upset_coinc_period,
     "upset_spike_drop": upset_spike_drop,
     "upset_membranes": upset_membranes,
+    "upset_neuron_datapath": upset_neuron_datapath,
 }
