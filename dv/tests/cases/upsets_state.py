@@ -30,14 +30,20 @@ GROUPS = {
         "*.u_neuron_l2.u_invalid",
     ],
     "neuron_datapath": [
-        "*.u_neuron_l1.g_core*.u_update.u_leak",
-        "*.u_neuron_l1.g_core*.u_update.u_shifted",
-        "*.u_neuron_l1.g_core*.u_update.u_leaked",
-        "*.u_neuron_l1.g_core*.u_update.u_sum",
-        "*.u_neuron_l2.g_out*.u_update.u_leak",
-        "*.u_neuron_l2.g_out*.u_update.u_shifted",
-        "*.u_neuron_l2.g_out*.u_update.u_leaked",
-        "*.u_neuron_l2.g_out*.u_update.u_sum",
+        "*.u_neuron_l1.g_core*.u_leak",
+        "*.u_neuron_l1.g_core*.u_shifted",
+        "*.u_neuron_l1.g_core*.u_leaked",
+        "*.u_neuron_l1.g_core*.u_sum",
+        "*.u_neuron_l1.g_core*.u_acc",
+        "*.u_neuron_l1.g_core*.u_reset_value",
+        "*.u_neuron_l1.g_core*.u_refractory_value",
+        "*.u_neuron_l2.g_out*.u_leak",
+        "*.u_neuron_l2.g_out*.u_shifted",
+        "*.u_neuron_l2.g_out*.u_leaked",
+        "*.u_neuron_l2.g_out*.u_sum",
+        "*.u_neuron_l2.g_out*.u_acc",
+        "*.u_neuron_l2.g_out*.u_reset_value",
+        "*.u_neuron_l2.g_out*.u_refractory_value",
     ],
 }
 GROUPS["neuron_datapath_l2"] = [glob for glob in GROUPS["neuron_datapath"] if ".u_neuron_l2." in glob]
@@ -45,13 +51,18 @@ GROUPS["neuron_datapath_l2"] = [glob for glob in GROUPS["neuron_datapath"] if ".
 HM_FAST = [(C.HM_WINDOW, 16), (C.HM_HOT_ON, 20), (C.HM_HOT_OFF, 10), (C.HM_STUCK, 2048)]
 ACCESS_BOUND = 64
 
-# Tick phases of the membrane updates
-L1_UPDATE_PHASE = 5
-L2_UPDATE_PHASE = 9
+# Tick phases of the calc and membrane update cycles
+L1_PHASES = (4, 5)
+L2_PHASES = (8, 9)
 
 
 def _pattern(group):
-    return ",".join(GROUPS[group])
+    pattern = ",".join(GROUPS[group])
+
+    # Refuse a list that the testbench would cut at its 512-character field
+    if len(pattern) >= 512:
+        raise SystemExit("group %s: name pattern of %d characters" % (group, len(pattern)))
+    return pattern
 
 
 def _start(stim, words=(), fields=(), weights=False):
@@ -207,40 +218,39 @@ def _flip_cycles(start, stop, every, group):
 
 
 def upset_neuron_datapath(stim):
-    """Leak, shift, leaked and sum triplets of every neuron of both layers, hit at every tick phase."""
+    """Update datapath, accumulator and parameter copy triplets of both layers, hit at every tick phase."""
     origin, gen = _start(stim, weights=True)
     start = origin + 100
     stop = origin + 20100
 
     # Spacings 3 and 5 walk through every tick phase, and the two runs at
     # spacing 2 take the even phases and then the odd ones. Layer 2 holds one
-    # target in nine, so the last run hits it alone.
+    # target in seven, so the last run hits it alone.
     every = [(0, 3), (4000, 2), (8001, 2), (12000, 5), (16000, 3, "neuron_datapath_l2")]
     units = [("*.u_neuron_l1.*", W.L1), ("*.u_neuron_l2.*", W.L2)]
     _stream(stim, "neuron_datapath", units, start, stop, every, 2705)
     last = _physics(gen, origin + 200, stop, spacing=97)
 
-    # Count the flips that meet an update, and the neural activity under them
+    # Count the flips that meet a calc or update cycle, and the neural activity under them
     flips = _flip_cycles(start, stop, every, "neuron_datapath")
     both = [c % TICK for c in flips["neuron_datapath"]]
     second = [c % TICK for c in flips["neuron_datapath_l2"]]
+    first_hits = sum(both.count(phase) for phase in L1_PHASES)
+    second_hits = sum(second.count(phase) for phase in L2_PHASES)
     model = casekit.predict(stim)
     l1_ticks = [k for k in model.l1_out if start <= TICK * k < stop]
     l2_ticks = [k for k in model.nn_out if start <= TICK * k < stop]
     neural = [ev for ev in model.events if start <= ev.t0 < stop and ev.neural]
-    stim.note(
-        "%d flips drawn over both layers, %d at the layer-1 and %d at the layer-2 update phase"
-        % (len(both), both.count(L1_UPDATE_PHASE), both.count(L2_UPDATE_PHASE))
-    )
-    stim.note("%d flips into layer 2 alone, %d at its update phase" % (len(second), second.count(L2_UPDATE_PHASE)))
+    stim.note("%d flips drawn over both layers, %d at the layer-1 calc and update phases" % (len(both), first_hits))
+    stim.note("%d flips into layer 2 alone, %d at its calc and update phases" % (len(second), second_hits))
     stim.note(
         "%d ticks with layer-1 spikes, %d with output spikes, %d events with a neural vector"
         % (len(l1_ticks), len(l2_ticks), len(neural))
     )
     if len(set(both)) < TICK or len(set(second)) < TICK:
         raise SystemExit("upset_neuron_datapath: a tick phase has no flip")
-    if both.count(L1_UPDATE_PHASE) < 200 or second.count(L2_UPDATE_PHASE) < 50:
-        raise SystemExit("upset_neuron_datapath: too few flips in the update cycles")
+    if first_hits < 400 or second_hits < 100:
+        raise SystemExit("upset_neuron_datapath: too few flips in the calc and update cycles")
     if len(l2_ticks) < 30 or len(neural) < 30:
         raise SystemExit("upset_neuron_datapath: the neural path is too quiet under the upsets")
     _no_fault(stim)
