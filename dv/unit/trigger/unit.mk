@@ -21,7 +21,7 @@ $(TRIGGER_SIM): $(TRIGGER_RTL) $(TRIGGER_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
 	@echo "Building the trigger testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl $(TRIGGER_RTL_EXTRA) $(TRIGGER_FIFO_PATHS) \
-		--top-module tb_trigger --Mdir $(@D) -o Vtb_trigger -j $(UNIT_JOBS) -CFLAGS -O1 $(COV_VFLAGS) $(TRIGGER_RTL) $(TRIGGER_TB) > $(@D).build.log 2>&1 \
+		--top-module tb_trigger --Mdir $(@D) -o Vtb_trigger -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(TRIGGER_RTL) $(TRIGGER_TB) > $(@D).build.log 2>&1 \
 		|| (mkdir -p $(@D); tail -n 30 $(@D).build.log; echo "FAIL trigger: build"; exit 1)
 
 $(addprefix test-,$(TRIGGER_TESTS)): test-%: $(TRIGGER_SIM)
