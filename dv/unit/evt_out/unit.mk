@@ -21,7 +21,7 @@ $(EVT_OUT_SIM) $(EVT_OUT_SMALL_SIM): $(EVT_OUT_RTL) $(EVT_OUT_TB) rtl/tk_defs.vh
 	@mkdir -p $(@D)
 	@echo "Building the event output testbench in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl $(EVT_OUT_DEFINES) --top-module tb_evt_out --Mdir $(@D) \
-		-o Vtb_evt_out -j $(UNIT_JOBS) -CFLAGS -O1 $(COV_VFLAGS) $(EVT_OUT_RTL) $(EVT_OUT_TB) > $(@D).build.log 2>&1 \
+		-o Vtb_evt_out -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(EVT_OUT_RTL) $(EVT_OUT_TB) > $(@D).build.log 2>&1 \
 		|| (tail -n 30 $(@D).build.log; echo "FAIL evt_out: build"; exit 1)
 
 $(filter-out test-evt_out_small,$(addprefix test-,$(EVT_OUT_TESTS))): test-%: $(EVT_OUT_SIM)
