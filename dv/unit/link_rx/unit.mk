@@ -13,7 +13,7 @@ $(BUILD)/link_rx/link_rx/Vtb_link_rx: $(LINK_RX_RTL) $(LINK_RX_TB) rtl/tk_defs.v
 	@mkdir -p $(@D)
 	@echo "Building link_rx in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Irtl --top-module tb_link_rx -Mdir $(@D)/obj \
-		-o ../Vtb_link_rx -j $(UNIT_JOBS) $(COV_VFLAGS) $(LINK_RX_RTL) $(LINK_RX_TB) > $(@D)/build.log 2>&1 \
+		-o ../Vtb_link_rx -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(LINK_RX_RTL) $(LINK_RX_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL link_rx: build failed"; exit 1)
 
 # Run the test and judge it by its exit status and its last line
