@@ -16,7 +16,7 @@ $(BUILD)/neural/neuron_core/Vtb_neuron_core: $(NEURON_CORE_RTL) $(NEURON_CORE_TB
 	@mkdir -p $(@D)
 	@echo "Building neuron_core in $(@D)"
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl $(NEURON_CORE_RTL_EXTRA) \
-		--top-module tb_neuron_core --Mdir $(@D) -o Vtb_neuron_core -j $(UNIT_JOBS) $(COV_VFLAGS) \
+		--top-module tb_neuron_core --Mdir $(@D) -o Vtb_neuron_core -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) \
 		$(NEURON_CORE_RTL) $(NEURON_CORE_TB) > $(@D).build.log 2>&1 \
 		|| (tail -n 30 $(@D).build.log; echo "FAIL neuron_core: build"; exit 1)
 
