@@ -15,7 +15,7 @@ LEAF_OUT = $(BUILD)/leaf/$(LEAF_NAME)
 
 # Make elaboration errors fatal, since -Wno-fatal would let a refused shape through
 LEAF_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
-	--timescale 1ns/1ps -j $(UNIT_JOBS) $(COV_VFLAGS) -I$(CURDIR)/rtl -I$(CURDIR)/$(LEAF_DIR)
+	--timescale 1ns/1ps -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) -I$(CURDIR)/rtl -I$(CURDIR)/$(LEAF_DIR)
 LEAF_IVFLAGS := -g2012 -I$(CURDIR)/rtl -I$(CURDIR)/$(LEAF_DIR)
 
 LEAF_MODELS_1P := dv/models/RM_IHPSG13_1P_64x64_c2_bm_bist.v dv/models/RM_IHPSG13_1P_512x64_c2_bm_bist.v
