@@ -20,6 +20,7 @@ module tb_neural;
   localparam WW = `TK_WEIGHT_W;
   localparam AW = `TK_WADDR_IDX_W + `TK_WADDR_ROW_W + 1;
   localparam MAX_CYCLES = 200000;
+  localparam DROP_LAG = 3;
   localparam U_ENC = 0;
   localparam U_L1 = 1;
   localparam U_L2 = 2;
@@ -233,6 +234,7 @@ module tb_neural;
   bit ref_overflow[int];
   bit ref_enc_held[int];
   longint ref_drops = 0;
+  int ref_drops_at[MAX_CYCLES];
   longint dut_drops = 0;
   int overflow_ticks = 0;
 
@@ -255,6 +257,7 @@ module tb_neural;
       end
       if (a > 3 && !quiet) begin
         ref_drops++;
+        ref_drops_at[n]++;
         overflow_run = 1;
         a = 3;
       end
@@ -269,6 +272,14 @@ module tb_neural;
       overflow_run = 0;
       held_run = 0;
     end
+  endfunction
+
+  // Drops that have left the count pipeline by the current cycle
+  function automatic longint ref_drops_counted();
+    longint in_flight;
+    in_flight = 0;
+    for (int n = cyc - DROP_LAG; n <= cyc; n++) if (n >= 0) in_flight += longint'(ref_drops_at[n]);
+    return ref_drops - in_flight;
   endfunction
 
   // Reference neurons
@@ -495,6 +506,11 @@ module tb_neural;
     end
     if (rst_n) begin
       dut_drops <= dut_drops + longint'(drop_count);
+
+      // Match each cycle's drops as they leave the three stages of the count
+      if (!checks_off && int'(drop_count) != (cyc >= DROP_LAG ? ref_drops_at[cyc-DROP_LAG] : 0))
+        fail($sformatf("%0d drops counted for cycle %0d, expected %0d", drop_count,
+                       cyc - DROP_LAG, cyc >= DROP_LAG ? ref_drops_at[cyc-DROP_LAG] : 0));
       if (l1_fault || l2_fault) fault_pulses <= fault_pulses + 1;
     end
   end
@@ -963,8 +979,9 @@ module tb_neural;
                        mismatch_pulses[U_ENC] - mismatch_before, drop_upsets));
       if (ref_drops - drops_before < 1000)
         fail($sformatf("only %0d drops in the storm with upsets", ref_drops - drops_before));
-      if (dut_drops != ref_drops)
-        fail($sformatf("drops counted %0d under upsets, expected %0d", dut_drops, ref_drops));
+      if (dut_drops != ref_drops_counted())
+        fail($sformatf("drops counted %0d under upsets, expected %0d", dut_drops,
+                       ref_drops_counted()));
       $display("neural: %0d drop count upsets over %0d drops", drop_upsets,
                ref_drops - drops_before);
     end
@@ -1049,8 +1066,8 @@ module tb_neural;
         l2_uncorrectable != 1)
       fail($sformatf("fault path upsets: %0d faults, invalid %h/%h", fault_pulses - a, l1_invalid,
                      l2_invalid));
-    if (dut_drops != ref_drops)
-      fail($sformatf("drops counted %0d, expected %0d", dut_drops, ref_drops));
+    if (dut_drops != ref_drops_counted())
+      fail($sformatf("drops counted %0d, expected %0d", dut_drops, ref_drops_counted()));
     if (held_ticks_seen == 0 || nn_spike_count == 0) fail("no held tick or no output spike seen");
     $display(
         "neural: %0d layer-1 and %0d layer-2 ticks checked, %0d drops, %0d overflow ticks, %0d errors",
