@@ -244,7 +244,7 @@ module tb_neural;
     int a;
     logic [N_SPK-1:0] s;
     bit hit;
-    quiet = hold || flush || local_rst[U_ENC];
+    quiet = hold || flush || local_rst[U_ENC] || settle[U_ENC];
     last = (n % 16) == 15;
     s = '0;
     for (int i = 0; i < N_SPK; i++) begin
