@@ -24,15 +24,15 @@ Design
 Verification
 ------------
 
-- ``make test-long`` ran on commit 670e86c, before the last round of hardening and timing changes, and was not run again on the RTL of this release, because its two runs take about 1.5 and 2 hours. There the 1,250-event acceptance run kept 1,250 of 1,250 clean-run accepts and the two-million-cycle upset run passed with 3,998 upsets. The Icarus smoke case of ``make test-long`` passed on the release before.
+- ``make test-long`` (``tb_upset_2M``, ``tb_acceptance_1k``, ``tb_counter_wrap`` and ``tb_smoke_icarus``) was not run on the RTL of this release, because its two long runs take about 1.5 and 2 hours. Those two last ran on commit 670e86c, before the last rounds of hardening and timing changes. There the 1,250-event acceptance run kept 1,250 of 1,250 clean-run accepts and the two-million-cycle upset run passed with 3,998 upsets. ``tb_counter_wrap`` last ran in ``make test``, before commit e707fbe moved it to ``make test-long``, and the Icarus smoke case passed on the release before.
 - The unbounded trigger proofs run at a queue depth of 8, L from 12 to 20 and W from 1 to 5, and the bounded ones for 32 cycles at L = 20 and W = 1, which reach full occupancy (7 of 8 entries). The shipped depth of 128 and L above 20 are covered by simulation only (the trigger unit tests, ``tb_min_spacing``, ``formal_props_teamsim``) and by the checker assertions.
 - The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
-- No 32-bit event or class counter wraps in simulation time, because that takes 2^32 events. Counter wrap is tested by near-wrap values written into all three copies in the ``counters`` unit test, and ``tb_counter_wrap`` wraps the 16-bit time base and the prescale counts.
-- The mutant equivalence proofs run at the proof size. Rows whose text occurs more than once in their file (M05, M08, M14) are found by their line number alone, so an edit above them must correct that number. The draw can pick a line inside a constant function, which makes a weak mutant.
+- No 32-bit event or class counter wraps in simulation time, because that takes 2^32 events. Counter wrap is tested by near-wrap values written into all three copies in the ``counters`` unit test. At the top level ``tb_counter_wrap`` wraps the 16-bit time base and the prescale counts under ``make test-long`` only, while in ``make test`` ``tb_upset_100k`` decides events across the time base wrap and ``tb_prescale`` brings the prescale counts round.
+- The mutant equivalence proofs run at the proof size. Rows whose text occurs more than once in their file (now M45 only) are found by their line number alone, so an edit above such a row must correct its number. The draw can pick a line inside a constant function, which makes a weak mutant.
 - The top-level upset cases reach only triplet copies and memory arrays, because the testbench cannot deposit into plain flops under Verilator. The unprotected groups of ``doc/upsets.rst`` and the coded words of the message queue, a register array, are therefore not upset at the top level. The queue words are flipped in the ``evt_out_upset`` unit test.
 - The testbench applies upsets, forced words and heartbeat levels in a slot 2 ns after the rising edge, which gives the same cycle in Verilator and in the team's simulator. Of the cases with ``hb`` lines only ``tb_local_reset_count`` was run in the team's simulator to show it, and ``tb_upset_log_walk`` was not run there again.
-- The decoded row register of a weight bank and its coded copy are plain flops, which the testbench cannot reach, so the upsets of design review rows on the weight write-back and the host read-back are tested in the ``neural`` unit test only.
+- The decoded row register of a weight bank and its coded copy are plain flops, which the top-level testbench cannot reach, so the upsets of design review rows 23 and 24 (the weight write-back and the host read-back) are tested in the ``neural`` unit test only, on layer-1 core 2.
 - QUEUE_ECC_COUNT has no top-level case, because the message queue is a register array that the testbench cannot reach.
 - The long upset runs (``tb_upset_100k`` and ``tb_upset_2M``) check decisions, messages, counters, read-backs and PREADY, but not UPSET_COUNT, because the testbench does not count their upsets by unit group. The shorter ``tb_upset_*`` cases check every group's count.
 - The coincidence unit, trigger, link group, counters, event output and input conditioner gather their triplet mismatches without a register, so ``tb_upset_mismatch`` flips the mismatch triplets of the configuration unit, health monitor, spike encoder, both neuron layers and fault manager only.
@@ -43,7 +43,7 @@ Verification
 - The HM_STATUS reads of the upset cases may wait up to 1,024 cycles, a bound the testbench chose because the specification gives none.
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
 - The model refuses a hit in the tick where a spike encoder reset's settle time ends and a window that closes during a trigger reset, because the specification leaves both open. It takes HM_WINDOW and the health thresholds from the cycle after the flush, and ``busy_i`` covers the mask updates after the safe load of ``tb_safe_mode`` for that reason.
-- No top-level case reads QUEUE_ECC_COUNT, RATE_ECC_COUNT, FLIGHT_ECC_COUNT, FAULT_ECC_COUNT or MASKLOG_ECC_COUNT against the model, and the top-level cases were not run on the RTL that adds them and the log walk. The corrected-word pulses are checked cycle by cycle in ``leaf_log_fifo``, ``fault_mgr``, ``evt_out_upset`` and ``trigger_upset``, per visit in ``health_mon``, and the register reads in ``cfg_regs``.
+- RATE_ECC_COUNT, FLIGHT_ECC_COUNT, FAULT_ECC_COUNT and MASKLOG_ECC_COUNT are read at the top level only by ``tb_upset_rate_ecc``, ``tb_upset_flight_ecc`` and ``tb_upset_log_walk``. Their expected values are the numbers of single flips that each case places, counted in the case file, because the model does not compute these counts. The corrected-word pulses are checked cycle by cycle in ``leaf_log_fifo``, ``fault_mgr``, ``evt_out_upset`` and ``trigger_upset``, per visit in ``health_mon``, and the register reads in ``cfg_regs``.
 - The fault and mask log walks meet random pushes, pops and bit flips only in ``leaf_log_fifo``. The ``fault_mgr`` and ``health_mon`` tests flip log entries in directed cases.
 - No top-level case raises CFG_ECC, WEIGHT_ECC or FLIGHT_ECC together with a watchdog fault, so the mixed order of the fault log is tested only in the ``fault_mgr`` unit test, which raises all sources in one cycle.
 - The stuck-state hooks and ``force_cfg`` turn every assertion off for a few cycles around a deposit, because the triplet checkers see three copies change with no load.
@@ -51,22 +51,21 @@ Verification
 - An upset that the testbench writes through VPI reaches the logic behind a triplet copy only because it is written 2 ns after the rising edge, before the falling edge at which Verilator evaluates the copies. A VPI write into a copy at the falling edge or after it is missed in part, and nothing reports it.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
-- The hardening of this release (the triplicated APB slave and read path, copy and check pipelines, trigger stages, window registers, link state, health monitor and neural control, the voted busy and PPS synchronizers, the coded logs, rate words and message queue, the rebuilt tower delay and the upset counts) changes the architecture, and no review of it by reviewers outside the design has been held.
+- The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state and its update datapath) change the architecture and have had no review of their own.
 
 Implementation
 --------------
 
 - The slack that ``make synth`` reports is timed before placement at ideal clocks with wires taken from the die area, which differs path by path from the estimate that synthesis builds for. The synthesis margin of ``syn/synth_margin.sdc`` covers that difference, and a unit's figure can still move by a few tenths of a nanosecond when other RTL changes.
-- The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. It now runs three particles and a TREADY stall (908 cycles after its origin), and took 201.8 s of wall time in the 6-core CI run of commit 1e0a05e, about 25 s of it the compile. Icarus runs the full block at a few cycles per second, and a case with a commit would take about 100 s more.
+- The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. It now runs three particles and a TREADY stall and ends at cycle 908, 396 cycles after its origin, and it took 201.8 s of wall time in the 6-core CI run of commit 1e0a05e, about 25 s of it the compile. Icarus runs the full block at a few cycles per second, and a case with a commit would take about 100 s more.
 - CI misses its time targets. A ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores (``taskset -c 2-7``, beside the 2-core run) against the 30-minute aim on 8, and on 2 cores (``taskset -c 0,1``) it spent 1,689 s on the simulator builds and 2,768 s on the tests (all passed) and was stopped after 76 minutes, before the mutants, against the 60-minute limit. The largest items are the simulator builds (1,214 s on 6 cores, 1,689 s on 2; the top-level simulator alone 711 s and 714 s, because most of its build is serial), the tests (840 s on 6 cores) and the mutants (731 s on 6 cores, 470 s of it the PDR proof of M45). Before this release the top-level simulator took 2,984 s to build on 2 cores and the tests 43 minutes on 8. The cuts made were a simulator without forced triplet copies (about half the run time of a top-level case), shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, and lint and the proofs beside the tests. Levers not yet tried: building the simulators without the constant-selected branches of ``tk_cfg_active.v``, which hold more than half of the coverage points, a lighter optimization of the unit simulators, and splitting the serial part of the top-level build.
-- tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
+- tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. These counts were taken by ``make unit-sizes`` on commit fa3d561, before the hardening, and were not taken again, so it is not known whether tk_counters (34,419 then) and tk_trigger (23,726) are still under the limit. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
 - tk_cfg ends with 0.197 ns of hold slack at the fast corner, 3 ps under the 0.2 ns margin though not negative, because the extracted wires take back up to 0.1 ns of what hold repair aims at (0.3 ns).
-- The layouts, equivalence proofs and gate-level runs of ``make pnr``, ``make equiv`` and ``make gates`` predate the registered dead state, the triplets of the persistent counters, neuron state, rate memory writes and drop count, the coded weight copy, the log walks and the corrected-error counts, and were not run again on this RTL. ``make pnr`` was run as its steps (``make pnr-UNIT`` and ``make equiv-UNIT`` for every unit, then the layout report check), not as the one command, on commits c4c16ff (tk_coinc, tk_neuron_l1), fa3d561 (tk_trigger) and b8eda3b (the others).
+- The layouts, equivalence proofs and gate-level runs of ``make pnr``, ``make equiv`` and ``make gates`` predate the registered dead state, the triplets of the persistent counters, neuron state and its update datapath, rate memory writes and drop count, the coded weight copy, the log walks and the corrected-error counts, and were not run again on this RTL. ``make pnr`` was run as its steps (``make pnr-UNIT`` and ``make equiv-UNIT`` for every unit, then the layout report check), not as the one command, on commits c4c16ff (tk_coinc, tk_neuron_l1), fa3d561 (tk_trigger) and b8eda3b (the others).
 - ``make gates-tb`` runs the short case by default. The smoke case takes about an hour and up to 6.7 GB at gate level and was not run on this release. Each routed upset run flips 250 copies, so most copies of tk_counters and tk_cfg are not flipped in one run, and the upset runs of units other than tk_trigger ran on the netlists of commit b8eda3b.
 - KLayout DRC and LVS of the merged GDS have not been run. The rule checks are the router's and the flow's final check.
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
 - In units with macros the equivalence check runs without the synthesis-stage hints, because the stage files leave the macros undefined.
-- The upsets of the weight bank's decoded row register at a write-back and during a host read are tested in the ``neural`` unit test only, on layer-1 core 2, because the top-level testbench cannot deposit into plain flops.
-- The input and output delays of the ports (3.10 ns maximum, 0.50 ns minimum) are an assumed budget, because the integrating system has not given one.
-- The testbench's design walk (``dv/tb/tb_vpi.c``) holds 131,072 scopes, so a much larger design would overflow it. Gate-level netlists skip the cells for this reason.
+- The input and output delays of the ports (3.10 ns maximum, and 0.50 ns minimum at the inputs and -0.50 ns at the outputs) are an assumed budget, because the integrating system has not given one.
+- The testbench's design walk (``dv/tb/tb_vpi.c``) holds 131,072 scopes, so a much larger design would overflow it. Gate-level netlists skip the cells for this reason. It also keeps at most 65,536 upset targets and leaves out any beyond that without a message.
 - At gate level the netlist shell ties masks, heartbeats and unit resets to idle, so the mask timing, local reset and stuck-state cases cannot run on the netlist.
