@@ -1,30 +1,36 @@
 Known issues
 ============
 
-Each entry names a test, target, figure or design weakness that does not yet
-meet the requirements, with its reason. Tests listed here stay in the suite,
-and ``dv/known_failures.txt`` names the failing ones so that ``make test``
-reports them apart. The entries marked *blocking* keep the block from release.
+The block is not released. The entries under Open before release stand
+between it and a release, and the one marked *blocking* is a design weakness
+that misses the upset bar. Each entry names a test, target, figure or design
+weakness that does not yet meet the requirements, with its reason. Tests
+listed here stay in the suite, and ``dv/known_failures.txt`` names the failing
+ones so that ``make test`` reports them apart. The limits in the last section
+need more than one upset within a stated time, which is beyond the
+single-upset bar of the requirements.
+
+Open before release
+-------------------
+
+- *Blocking.* An upset in the registers that compute a neuron's update (the accumulator, the leak shift and subtract, and the clamped sum of both layers) at its update cycle is written into the voted membrane. The part of the error below 2^k never leaks away, so the neuron's later ticks change without a flag until it spikes or a flush or reset clears it. This misses the upset bar, and ``doc/upsets.rst`` lists the group. The other plain groups are pass-through data whose single upset acts as at most one false or lost hit or spike within the bound that ``doc/upsets.rst`` gives them.
+- ``make test-long`` (``tb_upset_2M``, ``tb_acceptance_1k``, ``tb_counter_wrap`` and ``tb_smoke_icarus``) was not run on the RTL of this release, because its two long runs take about 1.5 and 2 hours. Those two last ran on commit 670e86c, before the last rounds of hardening and timing changes. There the 1,250-event acceptance run kept 1,250 of 1,250 clean-run accepts and the two-million-cycle upset run passed with 3,998 upsets. ``tb_counter_wrap`` last ran in ``make test``, before commit e707fbe moved it to ``make test-long``, and the Icarus smoke case passed on the release before.
+- The layouts, equivalence proofs and gate-level runs of ``make pnr``, ``make equiv`` and ``make gates`` predate the registered dead state, the triplets of the persistent counters, neuron state and its update datapath, rate memory writes and drop count, the coded weight copy, the log walks and the corrected-error counts, and were not run again on this RTL. ``make pnr`` was run as its steps (``make pnr-UNIT`` and ``make equiv-UNIT`` for every unit, then the layout report check), not as the one command, on commits c4c16ff (tk_coinc, tk_neuron_l1), fa3d561 (tk_trigger) and b8eda3b (the others).
+- The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state and its update datapath) change the architecture and have had no review of their own.
+- CI misses its time targets. A ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores (``taskset -c 2-7``, beside the 2-core run) against the 30-minute aim on 8, and on 2 cores (``taskset -c 0,1``) it spent 1,689 s on the simulator builds and 2,768 s on the tests (all passed) and was stopped after 76 minutes, before the mutants, against the 60-minute limit. The largest items are the simulator builds (1,214 s on 6 cores, 1,689 s on 2; the top-level simulator alone 711 s and 714 s, because most of its build is serial), the tests (840 s on 6 cores) and the mutants (731 s on 6 cores, 470 s of it the PDR proof of M45). Before this release the top-level simulator took 2,984 s to build on 2 cores and the tests 43 minutes on 8. The cuts made were a simulator without forced triplet copies (about half the run time of a top-level case), shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, and lint and the proofs beside the tests. Levers not yet tried: building the simulators without the constant-selected branches of ``tk_cfg_active.v``, which hold more than half of the coverage points, a lighter optimization of the unit simulators, and splitting the serial part of the top-level build.
+- The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. It now runs three particles and a TREADY stall and ends at cycle 908, 396 cycles after its origin, and it took 201.8 s of wall time in the 6-core CI run of commit 1e0a05e, about 25 s of it the compile. Icarus runs the full block at a few cycles per second, and a case with a commit would take about 100 s more.
 
 Design
 ------
 
-- *Blocking.* An upset in the registers that compute a neuron's update (the accumulator, the leak shift and subtract, and the clamped sum of both layers) at its update cycle is written into the voted membrane. The part of the error below 2^k never leaks away, so the neuron's later ticks change without a flag until it spikes or a flush or reset clears it. This misses the upset bar, and ``doc/upsets.rst`` lists the group. The other plain groups are pass-through data whose single upset acts as at most one false or lost hit or spike within the bound that ``doc/upsets.rst`` gives them.
-- A deadtime count corrupted in all three copies keeps the trigger dead until its watchdog timeout plus 16 cycles, because the trigger holds an illegal state until its local reset.
-- A time tag whose count and cycle field disagree (an upset in two copies) cannot be repaired by a local reset of COUNT, which resets repeatedly until safe mode. Only a global reset recovers it, because the time tag survives local resets.
 - Local resets of COUNT that come more often than the PPS period keep the time tag from re-acquiring PPS while it flywheels, because each reset clears the spacing measurement.
 - A stopped time base silences TRIGGER as well as COUNT, because the trigger's beat checks that the time base moves.
 - The link receiver's hunt history is not triplicated, so an upset can delay a lock by one frame, with the tower unknown meanwhile.
-- Two upsets in one queued message word before it is sent make that word undefined, and the message carries QUEUE_UNCORR. The message queue is not scrubbed, because a message waits at most for TREADY.
-- Two upsets in one fault-log or mask-log entry within one walk of its log (32 cycles while no entry is written) make the entry uncorrectable, and it reads with bit 30 of its head register set. This is the residual limit of the logs.
-- The ``busy_i`` and ``pps_i`` synchronizer copies are not refreshed from their vote, so upsets in two copies within two cycles pass. This is outside the single-upset bar.
-- Two upsets in one shadow word within one scrub sweep (1,792 cycles when idle) are uncorrectable and lead to a safe load, and two upsets in one copy-pipeline triplet in one cycle can load a wrong active word that CFG_CRC, taken from the read-back, does not see. These are the residual limits of the shadow set and the copy.
 - A byte slip of a locked link is recovered within 42 cycles of the first frame at the new alignment, because lock must first drop after four discarded frames. The 32-cycle relock bound holds from the first clean frame after the loss.
 
 Verification
 ------------
 
-- ``make test-long`` (``tb_upset_2M``, ``tb_acceptance_1k``, ``tb_counter_wrap`` and ``tb_smoke_icarus``) was not run on the RTL of this release, because its two long runs take about 1.5 and 2 hours. Those two last ran on commit 670e86c, before the last rounds of hardening and timing changes. There the 1,250-event acceptance run kept 1,250 of 1,250 clean-run accepts and the two-million-cycle upset run passed with 3,998 upsets. ``tb_counter_wrap`` last ran in ``make test``, before commit e707fbe moved it to ``make test-long``, and the Icarus smoke case passed on the release before.
 - The unbounded trigger proofs run at a queue depth of 8, L from 12 to 20 and W from 1 to 5, and the bounded ones for 32 cycles at L = 20 and W = 1, which reach full occupancy (7 of 8 entries). The shipped depth of 128 and L above 20 are covered by simulation only (the trigger unit tests, ``tb_min_spacing``, ``formal_props_teamsim``) and by the checker assertions.
 - The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
@@ -51,17 +57,13 @@ Verification
 - An upset that the testbench writes through VPI reaches the logic behind a triplet copy only because it is written 2 ns after the rising edge, before the falling edge at which Verilator evaluates the copies. A VPI write into a copy at the falling edge or after it is missed in part, and nothing reports it.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
-- The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state and its update datapath) change the architecture and have had no review of their own.
 
 Implementation
 --------------
 
 - The slack that ``make synth`` reports is timed before placement at ideal clocks with wires taken from the die area, which differs path by path from the estimate that synthesis builds for. The synthesis margin of ``syn/synth_margin.sdc`` covers that difference, and a unit's figure can still move by a few tenths of a nanosecond when other RTL changes.
-- The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. It now runs three particles and a TREADY stall and ends at cycle 908, 396 cycles after its origin, and it took 201.8 s of wall time in the 6-core CI run of commit 1e0a05e, about 25 s of it the compile. Icarus runs the full block at a few cycles per second, and a case with a commit would take about 100 s more.
-- CI misses its time targets. A ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores (``taskset -c 2-7``, beside the 2-core run) against the 30-minute aim on 8, and on 2 cores (``taskset -c 0,1``) it spent 1,689 s on the simulator builds and 2,768 s on the tests (all passed) and was stopped after 76 minutes, before the mutants, against the 60-minute limit. The largest items are the simulator builds (1,214 s on 6 cores, 1,689 s on 2; the top-level simulator alone 711 s and 714 s, because most of its build is serial), the tests (840 s on 6 cores) and the mutants (731 s on 6 cores, 470 s of it the PDR proof of M45). Before this release the top-level simulator took 2,984 s to build on 2 cores and the tests 43 minutes on 8. The cuts made were a simulator without forced triplet copies (about half the run time of a top-level case), shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, and lint and the proofs beside the tests. Levers not yet tried: building the simulators without the constant-selected branches of ``tk_cfg_active.v``, which hold more than half of the coverage points, a lighter optimization of the unit simulators, and splitting the serial part of the top-level build.
 - tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. These counts were taken by ``make unit-sizes`` on commit fa3d561, before the hardening, and were not taken again, so it is not known whether tk_counters (34,419 then) and tk_trigger (23,726) are still under the limit. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
 - tk_cfg ends with 0.197 ns of hold slack at the fast corner, 3 ps under the 0.2 ns margin though not negative, because the extracted wires take back up to 0.1 ns of what hold repair aims at (0.3 ns).
-- The layouts, equivalence proofs and gate-level runs of ``make pnr``, ``make equiv`` and ``make gates`` predate the registered dead state, the triplets of the persistent counters, neuron state and its update datapath, rate memory writes and drop count, the coded weight copy, the log walks and the corrected-error counts, and were not run again on this RTL. ``make pnr`` was run as its steps (``make pnr-UNIT`` and ``make equiv-UNIT`` for every unit, then the layout report check), not as the one command, on commits c4c16ff (tk_coinc, tk_neuron_l1), fa3d561 (tk_trigger) and b8eda3b (the others).
 - ``make gates-tb`` runs the short case by default. The smoke case takes about an hour and up to 6.7 GB at gate level and was not run on this release. Each routed upset run flips 250 copies, so most copies of tk_counters and tk_cfg are not flipped in one run, and the upset runs of units other than tk_trigger ran on the netlists of commit b8eda3b.
 - KLayout DRC and LVS of the merged GDS have not been run. The rule checks are the router's and the flow's final check.
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
@@ -69,3 +71,18 @@ Implementation
 - The input and output delays of the ports (3.10 ns maximum, and 0.50 ns minimum at the inputs and -0.50 ns at the outputs) are an assumed budget, because the integrating system has not given one.
 - The testbench's design walk (``dv/tb/tb_vpi.c``) holds 131,072 scopes, so a much larger design would overflow it. Gate-level netlists skip the cells for this reason. It also keeps at most 65,536 upset targets and leaves out any beyond that without a message.
 - At gate level the netlist shell ties masks, heartbeats and unit resets to idle, so the mask timing, local reset and stuck-state cases cannot run on the netlist.
+
+Limits beyond the single-upset bar
+----------------------------------
+
+- A deadtime count corrupted in all three copies, as upsets of one bit in two copies within one cycle leave it, keeps the trigger dead until its watchdog timeout plus 16 cycles, because the trigger holds an illegal state until its local reset.
+- A time tag whose count and cycle field disagree (upsets in two copies of one triplet within one cycle) cannot be repaired by a local reset of COUNT, which resets repeatedly until safe mode. Only a global reset recovers it, because the time tag survives local resets.
+- The ``busy_i`` and ``pps_i`` synchronizer copies are not refreshed from their vote, so upsets in two copies within two cycles pass. This is outside the single-upset bar.
+- Two upsets in one shadow word within one scrub sweep (1,792 cycles when idle) are uncorrectable and lead to a safe load, and two upsets in one copy-pipeline triplet in one cycle can load a wrong active word that CFG_CRC, taken from the read-back, does not see. These are the residual limits of the shadow set and the copy.
+- Two upsets in one queued message word before it is sent make that word undefined, and the message carries QUEUE_UNCORR. The message queue is not scrubbed, because a message waits at most for TREADY.
+- Two upsets in one fault-log or mask-log entry within one walk of its log (32 cycles while no entry is written) make the entry uncorrectable, and it reads with bit 30 of its head register set. This is the residual limit of the logs.
+- Two upsets in one weight row within one scrub period of the row make it uncorrectable. It raises WEIGHT_ECC and then contributes nothing to the sums, and its core or output neuron stays invalid until the host rewrites the row.
+- Two upsets in one rate memory word within one sweep (256 cycles) make the word uncorrectable at the next visit of its readout. That readout's count then restarts in an incomplete window, or its last count is taken as 0 or its high time as the specification gives, with no flag.
+- Two upsets in one in-flight entry while it waits make the entry uncorrectable, and its event is decided DEAD, early, when it reaches the head of the queue, with a FLIGHT_ECC fault.
+- Upsets of one bit in two copies of a link error counter within one cycle leave the count wrong until the link group is reset, and the same in the periodic pulse count, its flags or the decoded period shifts every later periodic pulse until the next host commit or safe load.
+- Upsets of one bit in two copies of any other triplet within one cycle (a membrane, refractory count or counter, for example) leave its voted value wrong, because the copies refresh from the vote. The error stays for as long as the register keeps the value.
