@@ -20,12 +20,12 @@ that covers it. Test names are the names that ``make test`` prints.
      - Openers were levels. A calorimeter flag held for a whole frame with W = 4 opened three windows, so one photon got three decisions.
      - High
      - Every opener source is edge-detected on its own after stretching.
-     - coinc_directed (one window per particle for all 32 x 32 window and stretch settings), tb_one_particle_* cases, formal decision_latency_bmc (bounded, see known issues)
+     - coinc_directed (one window per particle for all 32 x 32 window and stretch settings), tb_one_particle_* cases, formal decision_latency (unbounded at the proof size) and decision_latency_bmc (32 cycles), see known issues
    * - 2
      - W = 1 and L = 255 with a window every cycle put about 250 events into a 128-entry in-flight queue.
      - High
      - One re-arm cycle follows each window, so events are at least W + 1 apart and 128 entries suffice.
-     - coinc_directed (openers every cycle, events W + 1 apart), trigger_latency (127 events in flight), the never-full assertion in tk_trigger_chk, tb_min_spacing, formal flight_fifo_bmc (bounded, see known issues)
+     - coinc_directed (openers every cycle, events W + 1 apart), trigger_latency (127 events in flight), the never-full assertion in tk_trigger_chk, tb_min_spacing, formal flight_fifo (unbounded at the proof size) and flight_fifo_bmc (32 cycles), see known issues
    * - 3
      - A commit made every cycle from its start dead, so events already in flight were decided dead and the loss was counted twice.
      - High
@@ -35,7 +35,7 @@ that covers it. Test names are the names that ``make test`` prints.
      - Auto-mask and host configuration shared one commit of the whole shadow set, so a half-written host shadow went live with a mask change, or a host commit undid the auto-mask.
      - High
      - The monitor keeps its own triplicated auto-mask. A host commit copies the shadow set only, a mask update applies only the staged mask, and requests on one cycle share one sequence.
-     - health_mon, cfg_commit (host commit and mask request on one cycle), tb_commit_with_mask, tb_commit_before_mask, tb_mask_mid_physics, tb_hot_readout
+     - health_mon, cfg_commit (host commit and mask request on one cycle), cfg_random (mask updates between random shadow writes, CFG_CRC of the active set against the model), tb_commit_with_mask, tb_commit_before_mask, tb_mask_mid_physics, tb_hot_readout
    * - 5
      - The output unit waiting on TREADY, or a silent link, stopped its heartbeat, and the watchdog reset it in mid-message.
      - High
@@ -50,7 +50,7 @@ that covers it. Test names are the names that ``make test`` prints.
      - Spike overflow and weight errors arose after the event's flags had entered the in-flight queue, so a corrupt neural vector was accepted unflagged.
      - Medium
      - Neural flags travel per tick with the layer-2 output and join the event with its neural vector.
-     - neural (overflow flag per tick), tb_storm, tb_storm_high, tb_upset
+     - neural (overflow flag per tick, and a double-bit layer-2 row that marks its output neuron invalid with one fault), trigger_latency (random per-tick flags joined over each event's neural window), tb_storm and tb_storm_high (flags of every message against the model), tb_upset (single weight upsets, no flag). No top-level case makes a weight row uncorrectable, so that flag is not checked in a message.
    * - 8
      - The neural window was taken from t0, but the encoder bins earlier, so about one event in eight lost its own tick.
      - Medium
@@ -60,7 +60,7 @@ that covers it. Test names are the names that ``make test`` prints.
      - After a PPS outage a clock 20 ppm fast drifted out of tolerance and every returning pulse was ignored as early, forever.
      - Medium
      - While flywheeling, two pulses at the nominal spacing re-acquire whatever the phase.
-     - counters (PPS outage on a drifting clock, 18 re-acquisitions), tb_pps
+     - counters (PPS outages, then pulses on a drifting clock at a new phase, 19 re-acquisitions in the run), tb_pps
    * - 10
      - OR merge with the veto ORed over the whole window gave 5 to 11 percent accidental vetoes at a 10 kHz dark rate.
      - Medium
@@ -80,12 +80,12 @@ that covers it. Test names are the names that ``make test`` prints.
      - Synthesis can merge the three copies of a triplicated register, which share clock, reset and next value, and reduce the voter to a wire. Every RTL test still passes.
      - High
      - The copies carry keep attributes, synthesis is told to keep them, and a test synthesizes the register and counts three flops per bit.
-     - leaf_tmr_keep (three flops per bit after synthesis), make synth (every triplicated bit checked), make gates-upset (single-copy upsets in the routed unit netlists)
+     - leaf_tmr_keep (three flops per bit after synthesis), make synth (every triplicated bit checked), make gates-upset (single-copy upsets in the routed unit netlists, which predate the hardening, see known issues)
    * - 14
      - An upset in a stored t0 of the in-flight queue moved its due time into the past, so the head never left and every later decision was missed.
      - High
      - In-flight entries are stored with SEC-DED, the pointers are triplicated, and the head leaves when due or overdue.
-     - trigger_upset (upsets in stored entries, the head and pointer copies, every decision on time)
+     - trigger_upset (upsets in stored entries, the head and pointer copies, every decision on time), tb_upset_flight_ecc (every slot flipped once while three events wait at L = 255, each decided on time)
    * - 15
      - APB writes during a commit let words of the next configuration into the active set, past the range check.
      - High
@@ -134,7 +134,7 @@ reference model and the RTL were fixed together for each finding.
      - A mask-only sequence restarted the periodic pulse, so a chattering readout whose mask changes came more often than CAL_PERIOD stopped every periodic trigger.
      - High
      - Only host commits and safe loads restart the periodic phase.
-     - tb_periodic_chatter (CAL_PERIOD 6000, 52 mask updates, every periodic trigger at its predicted cycle)
+     - tb_periodic_chatter (CAL_PERIOD 6000, 28 mask updates at most 2,304 cycles apart, each of the 5 periodic triggers at its predicted cycle)
    * - 21
      - The Deadtime section and the local-reset table gave two rules for events in flight during a TRIGGER local reset, and tick outputs that arrived during the reset could be lost without NEURAL_HELD.
      - Medium
