@@ -2,8 +2,7 @@ Known issues
 ============
 
 The block is not released. The entries under Open before release stand
-between it and a release, and the one marked *blocking* is a design weakness
-that misses the upset bar. Each entry names a test, target, figure or design
+between it and a release. Each entry names a test, target, figure or design
 weakness that does not yet meet the requirements, with its reason. Tests
 listed here stay in the suite, and ``dv/known_failures.txt`` names the failing
 ones so that ``make test`` reports them apart. The limits in the last section
@@ -13,10 +12,9 @@ single-upset bar of the requirements.
 Open before release
 -------------------
 
-- *Blocking.* An upset in the registers that compute a neuron's update (the accumulator, the leak shift and subtract, and the clamped sum of both layers) at its update cycle is written into the voted membrane. The part of the error below 2^k never leaks away, so the neuron's later ticks change without a flag until it spikes or a flush or reset clears it. This misses the upset bar, and ``doc/upsets.rst`` lists the group. The other plain groups are pass-through data whose single upset acts as at most one false or lost hit or spike within the bound that ``doc/upsets.rst`` gives them.
 - ``make test-long`` (``tb_upset_2M``, ``tb_acceptance_1k``, ``tb_counter_wrap`` and ``tb_smoke_icarus``) was not run on the RTL of this release, because its two long runs take about 1.5 and 2 hours. Those two last ran on commit 670e86c, before the last rounds of hardening and timing changes. There the 1,250-event acceptance run kept 1,250 of 1,250 clean-run accepts and the two-million-cycle upset run passed with 3,998 upsets. ``tb_counter_wrap`` last ran in ``make test``, before commit e707fbe moved it to ``make test-long``, and the Icarus smoke case passed on the release before.
-- The layouts, equivalence proofs and gate-level runs of ``make pnr``, ``make equiv`` and ``make gates`` predate the registered dead state, the triplets of the persistent counters, neuron state and its update datapath, rate memory writes and drop count, the coded weight copy, the log walks and the corrected-error counts, and were not run again on this RTL. ``make pnr`` was run as its steps (``make pnr-UNIT`` and ``make equiv-UNIT`` for every unit, then the layout report check), not as the one command, on commits c4c16ff (tk_coinc, tk_neuron_l1), fa3d561 (tk_trigger) and b8eda3b (the others).
-- The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state and its update datapath) change the architecture and have had no review of their own.
+- The layouts, equivalence proofs and gate-level runs of ``make pnr``, ``make equiv`` and ``make gates`` predate the registered dead state, the triplets of the persistent counters, neuron state, neuron update datapath, accumulators and parameter copies, rate memory writes and drop count, the coded weight copy, the log walks and the corrected-error counts, and were not run again on this RTL. ``make pnr`` was run as its steps (``make pnr-UNIT`` and ``make equiv-UNIT`` for every unit, then the layout report check), not as the one command, on commits c4c16ff (tk_coinc, tk_neuron_l1), fa3d561 (tk_trigger) and b8eda3b (the others).
+- The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state, the neuron update datapath, the accumulators and the parameter copies) change the architecture and have had no review of their own.
 - CI misses its time targets. A ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores (``taskset -c 2-7``, beside the 2-core run) against the 30-minute aim on 8, and on 2 cores (``taskset -c 0,1``) it spent 1,689 s on the simulator builds and 2,768 s on the tests (all passed) and was stopped after 76 minutes, before the mutants, against the 60-minute limit. The largest items are the simulator builds (1,214 s on 6 cores, 1,689 s on 2; the top-level simulator alone 711 s and 714 s, because most of its build is serial), the tests (840 s on 6 cores) and the mutants (731 s on 6 cores, 470 s of it the PDR proof of M45). Before this release the top-level simulator took 2,984 s to build on 2 cores and the tests 43 minutes on 8. The cuts made were a simulator without forced triplet copies (about half the run time of a top-level case), shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, and lint and the proofs beside the tests. Levers not yet tried: building the simulators without the constant-selected branches of ``tk_cfg_active.v``, which hold more than half of the coverage points, a lighter optimization of the unit simulators, and splitting the serial part of the top-level build.
 - The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its origin is at cycle 512 and it ends at cycle 908 counted from reset, so it runs three particles and a TREADY stall in the 396 cycles after the origin. ``make test-tb_short_icarus`` on this RTL took 190.9 s of wall time (33.9 s the compile and 157.0 s the run, about 10 cycles a second) at a load average of 9 to 18 on 8 cores, and a case with a commit would take about 100 s more. Over a third of the run time goes to the hand-built prefix adders of the time tag, which Icarus evaluates whole again for every bit that reads them. Writing them as plain sums under a define for Icarus alone halves the run, but it was not done, because the Icarus build would then simulate other RTL than the shipped one.
 
@@ -40,6 +38,7 @@ Verification
 - The testbench applies upsets, forced words and heartbeat levels in a slot 2 ns after the rising edge, which gives the same cycle in Verilator and in the team's simulator. Of the cases with ``hb`` lines only ``tb_local_reset_count`` was run in the team's simulator to show it, and ``tb_upset_log_walk`` was not run there again.
 - The decoded row register of a weight bank and its coded copy are plain flops, which the top-level testbench cannot reach, so the upsets of design review rows 23 and 24 (the weight write-back and the host read-back) are tested in the ``neural`` unit test only, on layer-1 core 2.
 - QUEUE_ECC_COUNT has no top-level case, because the message queue is a register array that the testbench cannot reach.
+- The triplets of the neuron update datapath, the accumulators and the parameter copies are flipped in the ``neuron_core`` unit test, on one layer-1 core. No test flips them in layer 2 (``tk_neuron_out`` has its own accumulator and parameter copies), and no top-level case names them.
 - No top-level case makes a weight row uncorrectable, so WEIGHT_UNCORR and CORE_INVALID are never checked in a message. The flags are checked per tick in the ``neural`` unit test and their join into the event in the trigger unit tests.
 - The long upset runs (``tb_upset_100k`` and ``tb_upset_2M``) check decisions, messages, counters, read-backs and PREADY, but not UPSET_COUNT, because the testbench does not count their upsets by unit group. The shorter ``tb_upset_*`` cases check every group's count.
 - The coincidence unit, trigger, link group, counters, event output and input conditioner gather their triplet mismatches without a register, so ``tb_upset_mismatch`` flips the mismatch triplets of the configuration unit, health monitor, spike encoder, both neuron layers and fault manager only.
