@@ -430,12 +430,17 @@ upset in one of them is stored as a single-bit error of that row, which is
 corrected when the row is read, written back and counted as a correction. An
 upset in the register that takes a row from its memory is handled the same
 way. The read data and read status registers of each host port are
-triplicated, so an upset in them changes no read. The spike inputs, pending
-counts and spike vectors, the accumulators, membranes and refractory counts,
-the decoded rows and the local copies of the neuron parameters are not
+triplicated, so an upset in them changes no read. The membranes, refractory
+counts and invalid flags are triplicated, and so are the registers that
+compute each update (the leak shift copy, the shifted membrane, the leak term
+and the sum of each neuron and its tick accumulator), the copies of the reset
+value and refractory count of each core and output neuron, and the three
+stages of the spike drop count. A single upset in any of them is corrected at
+the next clock edge, changes no spike, flag or count, and is counted once in
+UPSET_COUNT of its unit. The spike inputs, pending counts and spike vectors,
+the decoded rows and the threshold copy of each core and output neuron are not
 protected, so an upset in one of them can change the spikes of the following
-ticks without a flag. An upset in the adder pipeline of the spike drops can
-change the drop count.
+ticks without a flag.
 
 Decision
 ~~~~~~~~
