@@ -38,7 +38,6 @@ Verification
 - The testbench applies upsets, forced words and heartbeat levels in a slot 2 ns after the rising edge, which gives the same cycle in Verilator and in the team's simulator. Of the cases with ``hb`` lines only ``tb_local_reset_count`` was run in the team's simulator to show it, and ``tb_upset_log_walk`` was not run there again.
 - The decoded row register of a weight bank and its coded copy are plain flops, which the top-level testbench cannot reach, so the upsets of design review rows 23 and 24 (the weight write-back and the host read-back) are tested in the ``neural`` unit test only, on layer-1 core 2.
 - QUEUE_ECC_COUNT has no top-level case, because the message queue is a register array that the testbench cannot reach.
-- The triplets of the neuron update datapath, the accumulators and the parameter copies are flipped in the ``neuron_core`` unit test, on one layer-1 core. No test flips them in layer 2 (``tk_neuron_out`` has its own accumulator and parameter copies), and no top-level case names them.
 - No top-level case makes a weight row uncorrectable, so WEIGHT_UNCORR and CORE_INVALID are never checked in a message. The flags are checked per tick in the ``neural`` unit test and their join into the event in the trigger unit tests.
 - The long upset runs (``tb_upset_100k`` and ``tb_upset_2M``) check decisions, messages, counters, read-backs and PREADY, but not UPSET_COUNT, because the testbench does not count their upsets by unit group. The shorter ``tb_upset_*`` cases check every group's count.
 - The coincidence unit, trigger, link group, counters, event output and input conditioner gather their triplet mismatches without a register, so ``tb_upset_mismatch`` flips the mismatch triplets of the configuration unit, health monitor, spike encoder, both neuron layers and fault manager only.
