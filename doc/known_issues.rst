@@ -45,6 +45,7 @@ Verification
 - The model refuses a setup commit of HM_WINDOW that can take effect after the sweep counter has passed the new window, because the phase of the rate windows then depends on the cycle of the flush, which the model does not track. The upset cases commit the health words first for this reason.
 - The trigger takes a head word that reaches the head register already past its due cycle out one cycle after it arrives. This cannot happen while the time base and the queue follow their proved invariants, and no test reaches it.
 - ``neural`` with seed 3 (``make test-neural`` with ``+seed=3``, not in ``make test``) fails its spike drop-count check by one drop, which is thought to be the three-cycle lag of the count at the check but has not been shown.
+- ``counters_stuck`` with ``+seed=6`` (its simulator run by hand, because ``make test-counters_stuck`` fixes seed 3) draws 28 random local resets, under the floor of 30 that the test asks for, and fails although every model comparison passes. The number of resets depends on the draw, and over seeds 1 to 10 it ranges from 28 to 55.
 - The HM_STATUS reads of the upset cases may wait up to 1,024 cycles, a bound the testbench chose because the specification gives none.
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
 - The model refuses a hit in the tick where a spike encoder reset's settle time ends and a window that closes during a trigger reset, because the specification leaves both open. It takes HM_WINDOW and the health thresholds from the cycle after the flush, and ``busy_i`` covers the mask updates after the safe load of ``tb_safe_mode`` for that reason.
@@ -67,6 +68,7 @@ Implementation
 - KLayout DRC and LVS of the merged GDS have not been run. The rule checks are the router's and the flow's final check.
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
 - In units with macros the equivalence check runs without the synthesis-stage hints, because the stage files leave the macros undefined.
+- The equivalence check of ``make equiv`` takes a plain register as equal to a voted triplet, because it matches registers by their sequential behaviour. It passed on the neuron units with a layout that had no update datapath triplets, so it cannot show a triplet lost in synthesis or layout. Only the synthesis count of triplicated bits and the routed upset runs of ``make gates`` can.
 - The input and output delays of the ports (3.10 ns maximum, and 0.50 ns minimum at the inputs and -0.50 ns at the outputs) are an assumed budget, because the integrating system has not given one.
 - The testbench's design walk (``dv/tb/tb_vpi.c``) holds 131,072 scopes, so a much larger design would overflow it. Gate-level netlists skip the cells for this reason. It also keeps at most 65,536 upset targets and leaves out any beyond that without a message.
 - At gate level the netlist shell ties masks, heartbeats and unit resets to idle, so the mask timing, local reset and stuck-state cases cannot run on the netlist.
