@@ -44,7 +44,7 @@ Verification
 - ``python3 dv/mutants/mutants.py draw --add --count 1`` without ``--kind`` appends every candidate line of the control half, because a count of 0 in the split is taken as no limit. Single rows are drawn with ``--kind data`` or ``--kind control``.
 - The model refuses a setup commit of HM_WINDOW that can take effect after the sweep counter has passed the new window, because the phase of the rate windows then depends on the cycle of the flush, which the model does not track. The upset cases commit the health words first for this reason.
 - The trigger takes a head word that reaches the head register already past its due cycle out one cycle after it arrives. This cannot happen while the time base and the queue follow their proved invariants, and no test reaches it.
-- ``neural`` with seed 3 (``make test-neural`` with ``+seed=3``, not in ``make test``) fails its spike drop-count check by one drop, which is thought to be the three-cycle lag of the count at the check but has not been shown.
+- ``neural`` fails its spike drop-count check by one drop with seeds 2, 8, 12 and 17 (``make test-neural`` with ``+seed=N``, not in ``make test``). The testbench compares the total without the three-cycle lag of the count, so a drop still in the count stages at the check is missing. The design follows the specification. Seed 3, which failed in the same way before, passes since the drop-count upset section changed the random sequence.
 - ``counters_stuck`` with ``+seed=6`` (its simulator run by hand, because ``make test-counters_stuck`` fixes seed 3) draws 28 random local resets, under the floor of 30 that the test asks for, and fails although every model comparison passes. The number of resets depends on the draw, and over seeds 1 to 10 it ranges from 28 to 55.
 - ``cfg_commit`` with ``+seed=2`` (its simulator run by hand, because ``make test-cfg_commit`` fixes seed 1) has its first commit refused at word 0xD (HM_DEAD_OFF) and ends at its watchdog. The cause is thought to be the random configuration, which legalizes each word on its own, so a draw that writes HM_DEAD_ON and leaves HM_DEAD_OFF at its reset value breaks the rule between the two words, and the design refuses the commit as the specification asks. HM_HOT_OFF and TIME_TOLERANCE could fail the same way.
 - A unit simulator that ends a failure with ``$finish`` exits with 0, as the ``cfg`` testbench does at its watchdog, so ``make test-NAME`` run alone can report such a failure as a pass. ``make test`` judges every test by its PASS or FAIL line and is not misled.
