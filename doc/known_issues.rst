@@ -13,7 +13,7 @@ Open before release
 -------------------
 
 - ``make test-long`` (``tb_upset_2M``, ``tb_acceptance_1k``, ``tb_counter_wrap`` and ``tb_smoke_icarus``) was not run on the RTL of this release, because its two long runs take about 1.5 and 2 hours. Those two last ran on commit 670e86c, before the last rounds of hardening and timing changes. There the 1,250-event acceptance run kept 1,250 of 1,250 clean-run accepts and the two-million-cycle upset run passed with 3,998 upsets. ``tb_counter_wrap`` last ran in ``make test``, before commit e707fbe moved it to ``make test-long``, and the Icarus smoke case passed on the release before.
-- ``make pnr``, ``make equiv`` and ``make gates`` passed on commit 99f34ad (13 layouts with every layout check, 13 of 13 routed netlists proved equal to their RTL, and gates-xstart, gates-tb on the short case and gates-upset in all 12 units). The RTL of tk_trigger (commit 0e23e6f) and tk_spike_enc (commit c3578d5) changed after it, and the layouts, proofs and gate-level runs of that RTL have not been recorded.
+- ``make gates`` (gates-xstart, gates-tb on the short case and gates-upset in all 12 units) passed on commit 99f34ad and was not run on the trigger and spike encoder RTL of commit c3578d5, the RTL of this release. ``make pnr`` and ``make equiv`` cover c3578d5: eleven layouts are those of ``make pnr`` on 99f34ad, whose RTL of those units is unchanged, tk_trigger and tk_spike_enc were laid out again on c3578d5, and all 13 routed netlists were proved equal to the RTL of c3578d5.
 - The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state, the neuron update datapath, the accumulators and the parameter copies) change the architecture and have had no review of their own.
 - CI misses its time targets. A ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores (``taskset -c 2-7``, beside the 2-core run) against the 30-minute aim on 8, and on 2 cores (``taskset -c 0,1``) it spent 1,689 s on the simulator builds and 2,768 s on the tests (all passed) and was stopped after 76 minutes, before the mutants, against the 60-minute limit. The largest items are the simulator builds (1,214 s on 6 cores, 1,689 s on 2; the top-level simulator alone 711 s and 714 s, because most of its build is serial), the tests (840 s on 6 cores) and the mutants (731 s on 6 cores, 470 s of it the PDR proof of M45). Before this release the top-level simulator took 2,984 s to build on 2 cores and the tests 43 minutes on 8. The cuts made were a simulator without forced triplet copies (about half the run time of a top-level case), shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, and lint and the proofs beside the tests. Since that run the simulators are built without coverage points on the constant-selected unpacking line of ``tk_cfg_active.v`` (72,510 to 49,820 points in the top-level simulator, 2 percent less CPU time in five top-level cases), and the neural, fault manager and counters unit simulators are compiled without optimization (1,732 s to 760 s of CPU time for their builds and runs). No whole CI run has been timed with these changes. Splitting the serial part of the top-level build has not been tried.
 - The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its origin is at cycle 512 and it ends at cycle 908 counted from reset, so it runs three particles and a TREADY stall in the 396 cycles after the origin. ``make test-tb_short_icarus`` on this RTL took 190.9 s of wall time (33.9 s the compile and 157.0 s the run, about 10 cycles a second) at a load average of 9 to 18 on 8 cores, and a case with a commit would take about 100 s more. Over a third of the run time goes to the hand-built prefix adders of the time tag, which Icarus evaluates whole again for every bit that reads them. Writing them as plain sums under a define for Icarus alone halves the run, but it was not done, because the Icarus build would then simulate other RTL than the shipped one.
