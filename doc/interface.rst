@@ -310,7 +310,9 @@ time base. Each input keeps a pending count pc of at most 3. In every cycle n:
 - pc(n+1) = a
 
 The spike vector S(k) holds the spikes of tick k. A tick in which any hit is
-dropped carries the SPIKE_OVERFLOW flag. While the neural path is held at the
+dropped carries the SPIKE_OVERFLOW flag. The drops of cycle n leave the
+three stages of the encoder's drop count in cycle n + 3 and are added to the
+SPIKE_OVERFLOW register after that. While the neural path is held at the
 last cycle of a tick, S(k) is zero, every pending count is cleared, hits are
 ignored (and not counted) and the tick carries NEURAL_HELD. A commit flush
 clears the pending counts.
@@ -430,12 +432,17 @@ upset in one of them is stored as a single-bit error of that row, which is
 corrected when the row is read, written back and counted as a correction. An
 upset in the register that takes a row from its memory is handled the same
 way. The read data and read status registers of each host port are
-triplicated, so an upset in them changes no read. The spike inputs, pending
-counts and spike vectors, the accumulators, membranes and refractory counts,
-the decoded rows and the local copies of the neuron parameters are not
+triplicated, so an upset in them changes no read. The membranes, refractory
+counts and invalid flags are triplicated, and so are the registers that
+compute each update (the leak shift copy, the shifted membrane, the leak term
+and the sum of each neuron and its tick accumulator), the copies of the reset
+value and refractory count of each core and output neuron, and the three
+stages of the spike drop count. A single upset in any of them is corrected at
+the next clock edge, changes no spike, flag or count, and is counted once in
+UPSET_COUNT of its unit. The spike inputs, pending counts and spike vectors,
+the decoded rows and the threshold copy of each core and output neuron are not
 protected, so an upset in one of them can change the spikes of the following
-ticks without a flag. An upset in the adder pipeline of the spike drops can
-change the drop count.
+ticks without a flag.
 
 Decision
 ~~~~~~~~
