@@ -13,7 +13,7 @@ Open before release
 -------------------
 
 - The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state, the neuron update datapath, the accumulators and the parameter copies) change the architecture and have had no review of their own.
-- CI misses its time targets. A ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores (``taskset -c 2-7``, beside the 2-core run) against the 30-minute aim on 8, and on 2 cores (``taskset -c 0,1``) it spent 1,689 s on the simulator builds and 2,768 s on the tests (all passed) and was stopped after 76 minutes, before the mutants, against the 60-minute limit. The largest items are the simulator builds (1,214 s on 6 cores, 1,689 s on 2; the top-level simulator alone 711 s and 714 s, because most of its build is serial), the tests (840 s on 6 cores) and the mutants (731 s on 6 cores, 470 s of it the PDR proof of M45). Before this release the top-level simulator took 2,984 s to build on 2 cores and the tests 43 minutes on 8. The cuts made were a simulator without forced triplet copies (about half the run time of a top-level case), shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, and lint and the proofs beside the tests. Since that run the simulators are built without coverage points on the constant-selected unpacking line of ``tk_cfg_active.v`` (72,510 to 49,820 points in the top-level simulator, 2 percent less CPU time in five top-level cases), and the neural, fault manager and counters unit simulators are compiled without optimization (1,732 s to 760 s of CPU time for their builds and runs). No whole CI run has been timed with these changes. Splitting the serial part of the top-level build has not been tried.
+- CI misses its time targets. A ``.ci/run`` of commit a55e5bd in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` ran for over 90 minutes, against the 60-minute limit on 2 cores, and its mutants had not ended then. It spent 1,873 s for the simulator builds (1,095 s of it the top-level simulator, most of it serial), 134 s of lint and 229 s of proofs beside the tests, and 3,084 s on the tests (188 passed). It ran while the long runs, layouts and gate-level runs used the other six cores. No 8-core run was timed on this commit. The CI of commit 70bd945 passed in 2,381 s on 8 cores against the 30-minute aim, and a ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores. The cuts made so far are a simulator without forced triplet copies, shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, lint and the proofs beside the tests, no coverage points on the constant-selected unpacking line of ``tk_cfg_active.v`` (72,510 to 49,820 points in the top-level simulator), and unit simulators compiled without optimization where that lowers their build and run time together. Not yet tried: splitting the serial part of the top-level build, lighter optimization of the health and coincidence unit simulators, and building the mutant copies without coverage.
 - The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its origin is at cycle 512 and it ends at cycle 908 counted from reset, so it runs three particles and a TREADY stall in the 396 cycles after the origin. ``make test-tb_short_icarus`` on this RTL took 190.9 s of wall time (33.9 s the compile and 157.0 s the run, about 10 cycles a second) at a load average of 9 to 18 on 8 cores, and a case with a commit would take about 100 s more. Over a third of the run time goes to the hand-built prefix adders of the time tag, which Icarus evaluates whole again for every bit that reads them. Writing them as plain sums under a define for Icarus alone halves the run, but it was not done, because the Icarus build would then simulate other RTL than the shipped one.
 
 Design
@@ -27,7 +27,6 @@ Design
 Verification
 ------------
 
-- ``make test-long`` passed on commit 2795e76, whose RTL is that of 99f34ad: ``tb_upset_2M`` (3,998 upsets over 2,074,270 cycles), ``tb_acceptance_1k`` (1,250 of 1,250 clean-run accepts kept), ``tb_counter_wrap`` and ``tb_smoke_icarus``. It was not run on the RTL of this release (commit c3578d5), which differs in the trigger's look-ahead dead test, proved equal to the old form, and in the spike encoder's settle time, which acts only after a local reset of the encoder.
 - The unbounded trigger proofs run at a queue depth of 8, L from 12 to 20 and W from 1 to 5, and the bounded ones for 32 cycles at L = 20 and W = 1, which reach full occupancy (7 of 8 entries). The shipped depth of 128 and L above 20 are covered by simulation only (the trigger unit tests, ``tb_min_spacing``, ``formal_props_teamsim``) and by the checker assertions.
 - The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
@@ -64,7 +63,7 @@ Implementation
 
 - The slack that ``make synth`` reports is timed before placement at ideal clocks with wires taken from the die area, which differs path by path from the estimate that synthesis builds for. The synthesis margin of ``syn/synth_margin.sdc`` covers that difference, and a unit's figure can still move by a few tenths of a nanosecond when other RTL changes.
 - tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. These counts were taken by ``make unit-sizes`` on commit fa3d561, before the hardening, and were not taken again, so it is not known whether tk_counters (34,419 then) and tk_trigger (23,726) are still under the limit. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
-- In ``make pnr`` on commit 99f34ad, tk_counters (0.190 ns) and tk_cfg (0.199 ns) end with hold slack at the fast corner under the 0.2 ns margin, though not negative, because the extracted wires take back up to about 0.1 ns of what hold repair aims at (0.3 ns).
+- In ``make pnr`` on commit a55e5bd, tk_counters (0.190 ns) and tk_cfg (0.199 ns) end with hold slack at the fast corner under the 0.2 ns margin, though not negative, because the extracted wires take back up to about 0.1 ns of what hold repair aims at (0.3 ns).
 - ``make gates-tb`` runs the short case by default, which took 18 minutes 40 seconds and 7.7 GB on commit 99f34ad. The smoke case takes about an hour at gate level and was not run on this release. Each routed upset run flips 250 copies, so most copies of tk_counters and tk_cfg are not flipped in one run.
 - KLayout DRC and LVS of the merged GDS have not been run. The rule checks are the router's and the flow's final check.
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
