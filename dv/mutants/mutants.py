@@ -252,6 +252,18 @@ def copy_tree(dest):
             shutil.copy(src, os.path.join(dest, entry))
 
 
+def prune(dest):
+    """Delete a finished copy's sources and simulator build, and keep its run logs."""
+    if not os.path.isdir(dest):
+        return
+    for entry in os.listdir(dest):
+        path = os.path.join(dest, entry)
+        if os.path.isdir(path):
+            shutil.rmtree(path, ignore_errors=True)
+        elif not entry.endswith(".log"):
+            os.remove(path)
+
+
 # Lines that the make files and run scripts print for a build or a run without a
 # verdict. They begin with FAIL too, but they are not the test's own verdict.
 WRAPPER_FAIL = re.compile(
@@ -420,6 +432,7 @@ def run(args):
             result = ("error", "unknown unit %s" % row["unit"])
         else:
             result = run_one(row, work, args.timeout)
+            prune(os.path.join(work, row["id"]))
         return row, result, time.monotonic() - start
 
     tally = {}
