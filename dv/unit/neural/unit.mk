@@ -34,3 +34,29 @@ test-neural: $(BUILD)/neural/neural/Vtb_neural
 		exit 1
 
 .PHONY: test-neural
+
+# Pending count upsets of the spike encoder, against the bound of the upset table
+SPIKE_PEND_TESTS := spike_pend_upset
+TESTS += $(SPIKE_PEND_TESTS)
+
+SPIKE_PEND_RTL := rtl/tk_spike_enc.v rtl/tk_tmr_reg.v
+SPIKE_PEND_TB := dv/unit/neural/tb_spike_pend.sv
+
+$(BUILD)/neural/spike_pend/Vtb_spike_pend: $(SPIKE_PEND_RTL) $(SPIKE_PEND_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building spike_pend_upset in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_spike_pend --Mdir $(@D) \
+		-o Vtb_spike_pend -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(SPIKE_PEND_RTL) $(SPIKE_PEND_TB) \
+		> $(@D).build.log 2>&1 || (tail -n 30 $(@D).build.log; echo "FAIL spike_pend_upset: build"; exit 1)
+
+test-spike_pend_upset: $(BUILD)/neural/spike_pend/Vtb_spike_pend
+	@rm -f $(BUILD)/neural/spike_pend_upset.rc
+	@{ $(BUILD)/neural/spike_pend/Vtb_spike_pend $(call cov_file,spike_pend_upset); \
+		echo $$? > $(BUILD)/neural/spike_pend_upset.rc; } 2>&1 | tee $(BUILD)/neural/spike_pend_upset.run.log
+	@status=$$(cat $(BUILD)/neural/spike_pend_upset.rc); \
+		last=$$(grep -E '^(PASS|FAIL) spike_pend_upset' $(BUILD)/neural/spike_pend_upset.run.log | tail -n 1); \
+		if [ "$$last" = "PASS spike_pend_upset" ] && [ "$$status" = 0 ]; then exit 0; fi; \
+		[ -n "$$last" ] || echo "FAIL spike_pend_upset: simulator ended without a verdict (exit $$status)"; \
+		exit 1
+
+.PHONY: test-spike_pend_upset
