@@ -60,3 +60,31 @@ test-spike_pend_upset: $(BUILD)/neural/spike_pend/Vtb_spike_pend
 		exit 1
 
 .PHONY: test-spike_pend_upset
+
+# Upsets of the layer-2 pair register, against the bound of the upset table
+OUT_PAIR_TESTS := neuron_out_pair_upset
+TESTS += $(OUT_PAIR_TESTS)
+
+OUT_PAIR_RTL := rtl/tk_neuron_out.v rtl/tk_neuron_bank.v rtl/tk_neuron_update.v rtl/tk_secded_enc.v \
+	rtl/tk_secded_dec.v rtl/tk_tmr_reg.v rtl/tk_ram_sp.v dv/models/RM_IHPSG13_1P_64x64_c2_bm_bist.v
+OUT_PAIR_TB := dv/unit/neural/tb_neuron_out_pair.sv
+
+$(BUILD)/neural/out_pair/Vtb_neuron_out_pair: $(OUT_PAIR_RTL) $(OUT_PAIR_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building neuron_out_pair_upset in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_neuron_out_pair \
+		--Mdir $(@D) -o Vtb_neuron_out_pair -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(OUT_PAIR_RTL) \
+		$(OUT_PAIR_TB) > $(@D).build.log 2>&1 \
+		|| (tail -n 30 $(@D).build.log; echo "FAIL neuron_out_pair_upset: build"; exit 1)
+
+test-neuron_out_pair_upset: $(BUILD)/neural/out_pair/Vtb_neuron_out_pair
+	@rm -f $(BUILD)/neural/neuron_out_pair_upset.rc
+	@{ $(BUILD)/neural/out_pair/Vtb_neuron_out_pair $(call cov_file,neuron_out_pair_upset); \
+		echo $$? > $(BUILD)/neural/neuron_out_pair_upset.rc; } 2>&1 | tee $(BUILD)/neural/neuron_out_pair_upset.run.log
+	@status=$$(cat $(BUILD)/neural/neuron_out_pair_upset.rc); \
+		last=$$(grep -E '^(PASS|FAIL) neuron_out_pair_upset' $(BUILD)/neural/neuron_out_pair_upset.run.log | tail -n 1); \
+		if [ "$$last" = "PASS neuron_out_pair_upset" ] && [ "$$status" = 0 ]; then exit 0; fi; \
+		[ -n "$$last" ] || echo "FAIL neuron_out_pair_upset: simulator ended without a verdict (exit $$status)"; \
+		exit 1
+
+.PHONY: test-neuron_out_pair_upset
