@@ -15,6 +15,9 @@ MISMATCH_FLOP = "*.u_counters.u_mismatch_seen"
 COUNTER = "*.u_counters.u_event_number.u_count"
 MISMATCH_FEEDS = ["*.u_counters.*"]
 
+# Heartbeat triplet of the counters unit, one of the triplets that TMR_MISMATCH counts
+COUNT_BEAT = "*.u_counters.u_beat"
+
 # Write enable with write address, and bypass register, of the rate memory
 RATE_WRITE = [
     "*.u_health_mon.u_rate.u_rate_ram.g_macro.u_write",
@@ -82,6 +85,31 @@ def upset_tmr_mismatch(stim):
 
 
 upset_tmr_mismatch.seed = 281
+
+
+def upset_count_beat(stim):
+    """Heartbeat triplet of the counters unit, counted in TMR_MISMATCH as in UPSET_COUNT."""
+    origin, gen = _start(stim)
+    ledger = U.UpsetLedger()
+    last = casekit.mix(gen, origin + 200, 12, 300, charged_every=3, jitter=60)
+
+    # One copy of the heartbeat at a time, far enough apart to count each alone
+    cycle = origin + 300
+    for k in range(8):
+        stim.upset_at(cycle, COUNT_BEAT, 2401 + k)
+        ledger.add(cycle, COUNT_BEAT)
+        cycle += 97
+    stim.note("%d upsets, TMR_MISMATCH %d" % (len(ledger.hits), ledger.tmr_mismatch(MISMATCH_FEEDS)))
+
+    # Read UPSET_COUNT first, so that a wrong TMR_MISMATCH is seen after it, then both at the end
+    stim.timed_rd(cycle + 20, U.UPSET_COUNT + 4 * W.COUNT, ledger.count(W.COUNT, cycle + 20), 0xFFFF)
+    stim.timed_rd(cycle + 28, C.TMR_MISMATCH, ledger.tmr_mismatch(MISMATCH_FEEDS, cycle + 28))
+    stim.extra_exp += ledger.lines() + [U.tmr_mismatch_line(ledger, MISMATCH_FEEDS)]
+    _no_fault(stim)
+    casekit.finish(stim, max(last, cycle + 100))
+
+
+upset_count_beat.seed = 287
 
 
 def upset_rate_write(stim):
@@ -273,6 +301,7 @@ upset_flight_ecc.seed = 285
 
 CASES = {
     "upset_tmr_mismatch": upset_tmr_mismatch,
+    "upset_count_beat": upset_count_beat,
     "upset_rate_write": upset_rate_write,
     "upset_log_walk": upset_log_walk,
     "upset_rate_ecc": upset_rate_ecc,
