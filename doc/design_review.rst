@@ -189,3 +189,48 @@ the reference model and the RTL were fixed together.
      - Medium
      - A walk reads one slot of each log every cycle and writes a corrected entry back in the cycle after, unless an entry is written into that log in either cycle. The residual limit is two upsets in one entry within one walk of 32 cycles.
      - leaf_log_fifo (two upsets in one entry a walk apart, against a model of the slots), fault_mgr and health_mon (the same on their own logs), tb_upset_log_walk (FAULT_ECC_COUNT, MASKLOG_ECC_COUNT and the entries read back against the model)
+
+Hardening changes, neural and decision path
+-------------------------------------------
+
+The changes made after the review of the upset protection were reviewed with
+the RTL open, by working single upsets through every flop of the changed logic
+at each phase of its pipeline, at reset, during a host access and during a
+scrub. This part covers the coded weight copy and the weight scrub, the neuron
+state, update datapath, accumulator and parameter copy triplets of both layers,
+the spike drop count and the encoder's settle time, the TMR_MISMATCH flag with
+the counters' upset groups, and the trigger's registered dead state and
+look-ahead dead test. No triplet was found that loses a write to its refresh,
+counts one upset twice or in another group, or lengthens a path, and the write
+and read-back of the weights are correct for one upset in any register of the
+bank. The rows below are the cases that do not meet the bar.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 28
+     - A pending count of the spike encoder is a plain two-bit flop, bounded by the upset table at one false or lost spike. A flip of its high bit on an idle input gives two false spikes in the next two ticks, and on an input saturated by a storm it takes two drops off SPIKE_OVERFLOW for good.
+     - Low
+     - Open. The counts can become triplets, as the drop count they feed did, or the table and the bar can allow two spikes and a SPIKE_OVERFLOW error of two for this group.
+     - spike_pend_upset (fails, see known issues)
+   * - 29
+     - The layer-2 pair register, which holds the sum of two gated weights since the pairs were moved ahead of it for timing, is plain. A flip of its top bit moves an output neuron's tick input by 64, while one false or lost layer-1 spike moves it by at most 32, and the error stays in the voted membrane.
+     - Low
+     - Open. The pair registers can become triplets, or the table can give the group a bound of 64.
+     - neuron_out_pair_upset (fails, see known issues)
+   * - 30
+     - An upset of one copy of the counters unit's heartbeat triplet counts in UPSET_COUNT of COUNT but not in TMR_MISMATCH, because the flag that TMR_MISMATCH counts leaves out the heartbeat's disagreement. The reference model counts every triplet of the unit, so the two registers disagree with it and with each other.
+     - Low
+     - Open. The flag can take the heartbeat's disagreement, or the register map can say that TMR_MISMATCH leaves out the heartbeat and the model can follow.
+     - tb_upset_count_beat (fails, see known issues)
+   * - 31
+     - An upset of the plain threshold copy in an update cycle can fire a neuron that would not fire. The fire resets the membrane and loads the refractory count, so the neuron is silent for up to 15 ticks, while the upset table gives the group a bound of one tick. A noise input that fires the neuron acts the same way, so the bar is met, but the bound is short.
+     - Low
+     - Open. The table should give 240 cycles for this group.
+     - None. Found by reading.
