@@ -234,3 +234,8 @@ bank. The rows below are the cases that do not meet the bar.
      - Low
      - Open. The table should give 240 cycles for this group.
      - None. Found by reading.
+   * - 32
+     - A weight memory counts a correction when it takes the corrected row for write-back, while the specification counts it when the write-back is done. A host write of the row in the write-back's slot drops the write-back, as specified, but the correction stays counted, and a local reset of the layer in the tick between them drops the write-back, so the row is corrected and counted a second time.
+     - Low
+     - Open. The count can be taken from the write-back itself (the hit of a held row with no host write and no local reset).
+     - neuron_out_scrub_count (fails, see known issues)

@@ -88,3 +88,29 @@ test-neuron_out_pair_upset: $(BUILD)/neural/out_pair/Vtb_neuron_out_pair
 		exit 1
 
 .PHONY: test-neuron_out_pair_upset
+
+# Correction counts of the layer-2 weight scrub when the write-back meets a host write or a local reset
+OUT_SCRUB_TESTS := neuron_out_scrub_count
+TESTS += $(OUT_SCRUB_TESTS)
+
+OUT_SCRUB_TB := dv/unit/neural/tb_neuron_out_scrub.sv
+
+$(BUILD)/neural/out_scrub/Vtb_neuron_out_scrub: $(OUT_PAIR_RTL) $(OUT_SCRUB_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building neuron_out_scrub_count in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_neuron_out_scrub \
+		--Mdir $(@D) -o Vtb_neuron_out_scrub -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(OUT_PAIR_RTL) \
+		$(OUT_SCRUB_TB) > $(@D).build.log 2>&1 \
+		|| (tail -n 30 $(@D).build.log; echo "FAIL neuron_out_scrub_count: build"; exit 1)
+
+test-neuron_out_scrub_count: $(BUILD)/neural/out_scrub/Vtb_neuron_out_scrub
+	@rm -f $(BUILD)/neural/neuron_out_scrub_count.rc
+	@{ $(BUILD)/neural/out_scrub/Vtb_neuron_out_scrub $(call cov_file,neuron_out_scrub_count); \
+		echo $$? > $(BUILD)/neural/neuron_out_scrub_count.rc; } 2>&1 | tee $(BUILD)/neural/neuron_out_scrub_count.run.log
+	@status=$$(cat $(BUILD)/neural/neuron_out_scrub_count.rc); \
+		last=$$(grep -E '^(PASS|FAIL) neuron_out_scrub_count' $(BUILD)/neural/neuron_out_scrub_count.run.log | tail -n 1); \
+		if [ "$$last" = "PASS neuron_out_scrub_count" ] && [ "$$status" = 0 ]; then exit 0; fi; \
+		[ -n "$$last" ] || echo "FAIL neuron_out_scrub_count: simulator ended without a verdict (exit $$status)"; \
+		exit 1
+
+.PHONY: test-neuron_out_scrub_count
