@@ -239,3 +239,8 @@ bank. The rows below are the cases that do not meet the bar.
      - Low
      - Open. The count can be taken from the write-back itself (the hit of a held row with no host write and no local reset).
      - neuron_out_scrub_count (fails, see known issues)
+   * - 33
+     - Beyond the single-upset bar, the upset protection document gives upsets of one bit in two copies of one drop-count stage in one cycle as leaving SPIKE_OVERFLOW wrong by at most the drops of that cycle. The same bit in two copies of the count stage moves the count by up to 256, and of a group stage by up to 16, whatever the drops were.
+     - Low
+     - Open. The residual limit should be given as up to 256 per event.
+     - None. Found by reading.
