@@ -200,10 +200,11 @@ scrub. This part covers the coded weight copy and the weight scrub, the neuron
 state, update datapath, accumulator and parameter copy triplets of both layers,
 the spike drop count and the encoder's settle time, the TMR_MISMATCH flag with
 the counters' upset groups, and the trigger's registered dead state and
-look-ahead dead test. No triplet was found that loses a write to its refresh,
-counts one upset twice or in another group, or lengthens a path, and the write
-and read-back of the weights are correct for one upset in any register of the
-bank. The rows below are the cases that do not meet the bar.
+look-ahead dead test. No triplet was found that loses a write to its refresh or
+counts one upset twice or in another UPSET_COUNT group, and the write-back and
+read-back of the weights stay correct for one upset in any register of the
+bank. Timing was not measured again. Rows 28 to 30 and 32 are shown by tests
+that fail on this RTL, and rows 31 and 33 were found by reading.
 
 .. list-table::
    :header-rows: 1
