@@ -203,8 +203,8 @@ the counters' upset groups, and the trigger's registered dead state and
 look-ahead dead test. No triplet was found that loses a write to its refresh or
 counts one upset twice or in another UPSET_COUNT group, and the write-back and
 read-back of the weights stay correct for one upset in any register of the
-bank. Timing was not measured again. Rows 28 to 30 and 32 are shown by tests
-that fail on this RTL, and rows 31 and 33 were found by reading.
+bank. Timing was not measured again. Rows 28 to 30, 32 and 34 are shown by
+tests that fail on this RTL, and rows 31 and 33 were found by reading.
 
 .. list-table::
    :header-rows: 1
@@ -245,3 +245,8 @@ that fail on this RTL, and rows 31 and 33 were found by reading.
      - Low
      - Open. The residual limit should be given as up to 256 per event.
      - None. Found by reading.
+   * - 34
+     - The mismatch of a triplet in a weight memory or a weight port passes one register more than the membranes and the other triplets of its layer before the layer counts it. An upset of a weight memory flag in cycle n and of a membrane in cycle n + 1 count once in UPSET_COUNT, and upsets of both in one cycle count twice, while the register map counts the cycles with a disagreement.
+     - Low
+     - Open. The memories and ports can pass their disagreement on without their own register, or every other triplet of the layer can be delayed by one cycle to match.
+     - tb_upset_count_adjacent (fails, see known issues). The same-cycle order was found by reading.

@@ -18,6 +18,11 @@ MISMATCH_FEEDS = ["*.u_counters.*"]
 # Heartbeat triplet of the counters unit, one of the triplets that TMR_MISMATCH counts
 COUNT_BEAT = "*.u_counters.u_beat"
 
+# A triplet behind the mismatch register of a weight memory, and one that the layer gathers
+# directly (? stands for the brackets of the generate index)
+L2_BANK_FLAG = "*.u_neuron_l2.g_out?4?.u_out.u_bank.u_single"
+L2_MEMBRANE = "*.u_neuron_l2.g_out?4?.u_out.u_update.u_membrane"
+
 # Write enable with write address, and bypass register, of the rate memory
 RATE_WRITE = [
     "*.u_health_mon.u_rate.u_rate_ram.g_macro.u_write",
@@ -110,6 +115,29 @@ def upset_count_beat(stim):
 
 
 upset_count_beat.seed = 287
+
+
+def upset_count_adjacent(stim):
+    """A weight memory flag of layer 2, then a membrane in the next cycle, which count twice."""
+    origin, gen = _start(stim)
+    ledger = U.UpsetLedger()
+    last = casekit.mix(gen, origin + 200, 12, 300, charged_every=3, jitter=60)
+
+    # Six pairs, the membrane one cycle after the flag
+    cycle = origin + 300
+    for k in range(6):
+        stim.upset_at(cycle, L2_BANK_FLAG, 2601 + 2 * k)
+        ledger.add(cycle, L2_BANK_FLAG)
+        stim.upset_at(cycle + 1, L2_MEMBRANE, 2602 + 2 * k)
+        ledger.add(cycle + 1, L2_MEMBRANE)
+        cycle += 97
+    stim.note("%d upsets in %d cycles" % (len(ledger.hits), len({c for c, _ in ledger.hits})))
+    stim.extra_exp += ledger.lines()
+    _no_fault(stim)
+    casekit.finish(stim, max(last, cycle + 100))
+
+
+upset_count_adjacent.seed = 289
 
 
 def upset_rate_write(stim):
@@ -302,6 +330,7 @@ upset_flight_ecc.seed = 285
 CASES = {
     "upset_tmr_mismatch": upset_tmr_mismatch,
     "upset_count_beat": upset_count_beat,
+    "upset_count_adjacent": upset_count_adjacent,
     "upset_rate_write": upset_rate_write,
     "upset_log_walk": upset_log_walk,
     "upset_rate_ecc": upset_rate_ecc,
