@@ -14,7 +14,7 @@ Open before release
 
 - The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state, the neuron update datapath, the accumulators and the parameter copies) change the architecture and have had no review of their own.
 - The pending counts of the spike encoder are plain two-bit flops, and the upset table bounds one upset there by one false or lost spike. A flip of the high bit moves the count by two, so an idle input gets two false spikes in the next two ticks, and a saturated input under a storm has two hits fewer dropped, which leaves SPIKE_OVERFLOW two below the upset-free count for good. ``spike_pend_upset`` fails on both cases and passes on a flip of the low bit. Either the counts become triplets, or the table and the bar must allow two spikes and a SPIKE_OVERFLOW error of two for this group.
-- Each output neuron adds its gated layer-2 weights in pairs before a plain 7-bit register. A flip of its top bit moves the tick input by 64, while one false or lost layer-1 spike moves it by at most 32, the bound that the upset table gives the gated weights. The error goes into the voted membrane, where a positive rest below 2^k never leaks away. ``neuron_out_pair_upset`` fails on that flip and passes on a flip of bit 5. Either the pair registers become triplets, or the table must give this group a bound of 64.
+- Each output neuron adds its gated layer-2 weights in pairs before a plain 7-bit register. A flip of its top bit moves the tick input by 64, while the bar lets a plain flop of this path act only as one false or lost layer-1 spike, which moves it by at most 32. The error goes into the voted membrane, where a positive rest below 2^k never leaks away. ``neuron_out_pair_upset`` fails on that flip and passes on a flip of bit 5. Either the pair registers become triplets, or the table must give this group a bound of 64.
 - The flag that TMR_MISMATCH counts takes the disagreement of every triplet of the counters unit except its heartbeat, which still counts in UPSET_COUNT of COUNT. The reference model counts every triplet of the unit, so after eight heartbeat upsets ``tb_upset_count_beat`` reads UPSET_COUNT of COUNT as 8 and TMR_MISMATCH as 0 where 8 is expected. The register map says only that TMR_MISMATCH counts counter triplets, so either the flag takes the heartbeat too, or the map excludes it and the model follows.
 - The specification counts a weight correction when its write-back is done, but each weight memory counts it when the corrected row is taken for write-back, one tick earlier. A host write of the row in the write-back's slot drops the write-back as specified, yet the correction stays counted, and a local reset of the layer between the two drops the write-back, so the row is corrected and counted again after the reset. ``neuron_out_scrub_count`` fails on both, with 1 correction where 0 is expected and 2 where 1 is expected, and passes on a write-back alone.
 - The disagreement of a triplet in a weight memory or a weight port passes the mismatch register of that memory or port before the layer's own, while the other triplets of the layer reach the layer's register directly. An upset of a weight memory triplet in cycle n and one of a membrane in cycle n + 1 are therefore counted as one cycle of UPSET_COUNT, and upsets of both in one cycle as two, the opposite of the register map's rule. ``tb_upset_count_adjacent`` places six such pairs in layer 2 and reads 6 where 12 is expected. Both need two upsets within two cycles. The same-cycle order was found by reading, because the testbench places one ``upset_at`` per cycle.

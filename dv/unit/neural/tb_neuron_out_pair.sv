@@ -14,7 +14,7 @@ module tb_neuron_out_pair;
   localparam PHASE_UPDATE = 9;
 
   // One false or lost layer-1 spike changes the tick input of an output neuron by one 6-bit
-  // weight, so by at most 32. The upset table bounds a plain flop of this path by that.
+  // weight, so by at most 32. The upset bar allows a plain flop of this path no more.
   localparam MAX_INPUT_DIFF = 32;
 
   reg clk = 1'b0;
