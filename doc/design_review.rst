@@ -189,3 +189,64 @@ the reference model and the RTL were fixed together.
      - Medium
      - A walk reads one slot of each log every cycle and writes a corrected entry back in the cycle after, unless an entry is written into that log in either cycle. The residual limit is two upsets in one entry within one walk of 32 cycles.
      - leaf_log_fifo (two upsets in one entry a walk apart, against a model of the slots), fault_mgr and health_mon (the same on their own logs), tb_upset_log_walk (FAULT_ECC_COUNT, MASKLOG_ECC_COUNT and the entries read back against the model)
+
+Hardening changes, neural and decision path
+-------------------------------------------
+
+The changes made after the review of the upset protection were reviewed with
+the RTL open, by working single upsets through every flop of the changed logic
+at each phase of its pipeline, at reset, during a host access and during a
+scrub. This part covers the coded weight copy and the weight scrub, the neuron
+state, update datapath, accumulator and parameter copy triplets of both layers,
+the spike drop count and the encoder's settle time, the TMR_MISMATCH flag with
+the counters' upset groups, and the trigger's registered dead state and
+look-ahead dead test. No triplet was found that loses a write to its refresh or
+counts one upset twice or in another UPSET_COUNT group, and the write-back and
+read-back of the weights stay correct for one upset in any register of the
+bank. Timing was not measured again. Rows 28 to 30, 32 and 34 are shown by
+tests that fail on this RTL, and rows 31 and 33 were found by reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 28
+     - A pending count of the spike encoder is a plain two-bit flop, bounded by the upset table at one false or lost spike. A flip of its high bit on an idle input gives two false spikes in the next two ticks, and on an input saturated by a storm it takes two drops off SPIKE_OVERFLOW for good.
+     - Low
+     - Open. The counts can become triplets, as the drop count they feed did, or the table and the bar can allow two spikes and a SPIKE_OVERFLOW error of two for this group.
+     - spike_pend_upset (fails, see known issues)
+   * - 29
+     - The layer-2 pair register, which holds the sum of two gated weights since the pairs were moved ahead of it for timing, is plain. A flip of its top bit moves an output neuron's tick input by 64, while one false or lost layer-1 spike moves it by at most 32, and the error stays in the voted membrane.
+     - Low
+     - Open. The pair registers can become triplets, or the table can give the group a bound of 64.
+     - neuron_out_pair_upset (fails, see known issues)
+   * - 30
+     - An upset of one copy of the counters unit's heartbeat triplet counts in UPSET_COUNT of COUNT but not in TMR_MISMATCH, because the flag that TMR_MISMATCH counts leaves out the heartbeat's disagreement. The reference model counts every triplet of the unit, so the two registers disagree with it and with each other.
+     - Low
+     - Open. The flag can take the heartbeat's disagreement, or the register map can say that TMR_MISMATCH leaves out the heartbeat and the model can follow.
+     - tb_upset_count_beat (fails, see known issues)
+   * - 31
+     - An upset of the plain threshold copy in an update cycle can fire a neuron that would not fire. The fire resets the membrane and loads the refractory count, so the neuron is silent for up to 15 ticks, while the upset table gives the group a bound of one tick. A noise input that fires the neuron acts the same way, so the bar is met, but the bound is short.
+     - Low
+     - Open. The table should give 240 cycles for this group.
+     - None. Found by reading.
+   * - 32
+     - A weight memory counts a correction when it takes the corrected row for write-back, while the specification counts it when the write-back is done. A host write of the row in the write-back's slot drops the write-back, as specified, but the correction stays counted, and a local reset of the layer in the tick between them drops the write-back, so the row is corrected and counted a second time.
+     - Low
+     - Open. The count can be taken from the write-back itself (the hit of a held row with no host write and no local reset).
+     - neuron_out_scrub_count (fails, see known issues)
+   * - 33
+     - Beyond the single-upset bar, the upset protection document gives upsets of one bit in two copies of one drop-count stage in one cycle as leaving SPIKE_OVERFLOW wrong by at most the drops of that cycle. The same bit in two copies of the count stage moves the count by up to 256, and of a group stage by up to 16, whatever the drops were.
+     - Low
+     - Open. The residual limit should be given as up to 256 per event.
+     - None. Found by reading.
+   * - 34
+     - The mismatch of a triplet in a weight memory or a weight port passes one register more than the membranes and the other triplets of its layer before the layer counts it. An upset of a weight memory flag in cycle n and of a membrane in cycle n + 1 count once in UPSET_COUNT, and upsets of both in one cycle count twice, while the register map counts the cycles with a disagreement.
+     - Low
+     - Open. The memories and ports can pass their disagreement on without their own register, or every other triplet of the layer can be delayed by one cycle to match.
+     - tb_upset_count_adjacent (fails, see known issues). The same-cycle order was found by reading.

@@ -15,6 +15,14 @@ MISMATCH_FLOP = "*.u_counters.u_mismatch_seen"
 COUNTER = "*.u_counters.u_event_number.u_count"
 MISMATCH_FEEDS = ["*.u_counters.*"]
 
+# Heartbeat triplet of the counters unit, one of the triplets that TMR_MISMATCH counts
+COUNT_BEAT = "*.u_counters.u_beat"
+
+# A triplet behind the mismatch register of a weight memory, and one that the layer gathers
+# directly (? stands for the brackets of the generate index)
+L2_BANK_FLAG = "*.u_neuron_l2.g_out?4?.u_out.u_bank.u_single"
+L2_MEMBRANE = "*.u_neuron_l2.g_out?4?.u_out.u_update.u_membrane"
+
 # Write enable with write address, and bypass register, of the rate memory
 RATE_WRITE = [
     "*.u_health_mon.u_rate.u_rate_ram.g_macro.u_write",
@@ -82,6 +90,54 @@ def upset_tmr_mismatch(stim):
 
 
 upset_tmr_mismatch.seed = 281
+
+
+def upset_count_beat(stim):
+    """Heartbeat triplet of the counters unit, counted in TMR_MISMATCH as in UPSET_COUNT."""
+    origin, gen = _start(stim)
+    ledger = U.UpsetLedger()
+    last = casekit.mix(gen, origin + 200, 12, 300, charged_every=3, jitter=60)
+
+    # One copy of the heartbeat at a time, far enough apart to count each alone
+    cycle = origin + 300
+    for k in range(8):
+        stim.upset_at(cycle, COUNT_BEAT, 2401 + k)
+        ledger.add(cycle, COUNT_BEAT)
+        cycle += 97
+    stim.note("%d upsets, TMR_MISMATCH %d" % (len(ledger.hits), ledger.tmr_mismatch(MISMATCH_FEEDS)))
+
+    # Read UPSET_COUNT first, so that a wrong TMR_MISMATCH is seen after it, then both at the end
+    stim.timed_rd(cycle + 20, U.UPSET_COUNT + 4 * W.COUNT, ledger.count(W.COUNT, cycle + 20), 0xFFFF)
+    stim.timed_rd(cycle + 28, C.TMR_MISMATCH, ledger.tmr_mismatch(MISMATCH_FEEDS, cycle + 28))
+    stim.extra_exp += ledger.lines() + [U.tmr_mismatch_line(ledger, MISMATCH_FEEDS)]
+    _no_fault(stim)
+    casekit.finish(stim, max(last, cycle + 100))
+
+
+upset_count_beat.seed = 287
+
+
+def upset_count_adjacent(stim):
+    """A weight memory flag of layer 2, then a membrane in the next cycle, which count twice."""
+    origin, gen = _start(stim)
+    ledger = U.UpsetLedger()
+    last = casekit.mix(gen, origin + 200, 12, 300, charged_every=3, jitter=60)
+
+    # Six pairs, the membrane one cycle after the flag
+    cycle = origin + 300
+    for k in range(6):
+        stim.upset_at(cycle, L2_BANK_FLAG, 2601 + 2 * k)
+        ledger.add(cycle, L2_BANK_FLAG)
+        stim.upset_at(cycle + 1, L2_MEMBRANE, 2602 + 2 * k)
+        ledger.add(cycle + 1, L2_MEMBRANE)
+        cycle += 97
+    stim.note("%d upsets in %d cycles" % (len(ledger.hits), len({c for c, _ in ledger.hits})))
+    stim.extra_exp += ledger.lines()
+    _no_fault(stim)
+    casekit.finish(stim, max(last, cycle + 100))
+
+
+upset_count_adjacent.seed = 289
 
 
 def upset_rate_write(stim):
@@ -273,6 +329,8 @@ upset_flight_ecc.seed = 285
 
 CASES = {
     "upset_tmr_mismatch": upset_tmr_mismatch,
+    "upset_count_beat": upset_count_beat,
+    "upset_count_adjacent": upset_count_adjacent,
     "upset_rate_write": upset_rate_write,
     "upset_log_walk": upset_log_walk,
     "upset_rate_ecc": upset_rate_ecc,
