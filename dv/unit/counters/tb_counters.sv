@@ -7,6 +7,7 @@ module tb_counters;
 
   localparam N_ENG = 16;
   localparam MAX_CYCLES = 300000;
+  localparam LRST_GAP_MAX = 350;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -146,6 +147,7 @@ module tb_counters;
   bit lrst_h[MAX_CYCLES];
   int lrst_left = 0;
   int lrst_permille = 0;
+  int lrst_quiet = 0;
   int local_resets = 0;
   bit stuck = 1'b0;
   int stuck_at = -1;
@@ -435,8 +437,13 @@ module tb_counters;
     end
     if (n == 200) preload_near_wrap();
 
-    // Local resets of the unit, and a spacing that has seen an edge but reads zero
-    if (lrst_left == 0 && !stuck && chance(lrst_permille)) lrst_left = 16;
+    // Local resets of the unit, and a spacing that has seen an edge but reads zero.
+    // A reset is forced after LRST_GAP_MAX quiet cycles, because the draw alone
+    // can fall short of the reset count that the test asks for.
+    if (lrst_left == 0 && !stuck &&
+        (chance(lrst_permille) || (lrst_permille != 0 && lrst_quiet >= LRST_GAP_MAX)))
+      lrst_left = 16;
+    lrst_quiet = lrst_left != 0 ? 0 : lrst_quiet + 1;
     if (stuck && beat_low_cycles >= 500 && lrst_left == 0) begin
       $display("[%0d] beat low for %0d cycles, starting the local reset", n, beat_low_cycles);
       lrst_left = 16;
