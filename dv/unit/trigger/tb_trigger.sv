@@ -636,6 +636,12 @@ module tb_trigger;
     int bitpos;
     which = below(4);
     upset_count++;
+
+    // Move a head register flip to a slot while the head entry already holds a
+    // flip in its slot, because the register reloads that word every cycle and
+    // the two flips would meet in one code word.
+    if (which == 1 && dut.head_valid && slot_flips[dut.u_flight.rd_ptr] != 0) which = 0;
+
     case (which)
       0: begin
         int index;
