@@ -852,10 +852,16 @@ module tb_trigger;
       run_phase(192, 8, 6000, 0, 1'b1, 5, 2);
       run_phase(96, 32, 6000, 200, 1'b0, 10, 2);
     end else begin
-      // Long random run across the time base wrap
-      repeat (12)
-      run_phase(96 + below(160), 1 + below(32), 8000, 20 + below(300), chance(200), below(80),
-                below(5));
+      // Long random run across the time base wrap, with one storm phase at
+      // W = 1 placed at random so that decisions come at the minimum spacing
+      int narrow;
+      narrow = below(12);
+      for (int p = 0; p < 12; p++) begin
+        if (p == narrow) run_phase(96 + below(160), 1, 8000, 0, 1'b1, below(80), below(5));
+        else
+          run_phase(96 + below(160), 1 + below(32), 8000, 20 + below(300), chance(200), below(80),
+                    below(5));
+      end
     end
 
     $display(
