@@ -164,6 +164,7 @@ module tb_counters;
   int pps_period;
   int pps_mode;
   int next_early = -1;
+  int early_permille = 500;
 
   task automatic fail(input string msg);
     errors++;
@@ -369,7 +370,7 @@ module tb_counters;
       endcase
       next_pps = n + pps_period;
       // Early pulses between the regular ones
-      if (pps_mode == 1 && chance(500)) next_early = n + 100 + below(pps_period - 300);
+      if (pps_mode == 1 && chance(early_permille)) next_early = n + 100 + below(pps_period - 300);
     end
     if (n == next_early) begin
       pps = 1'b1;
@@ -604,7 +605,10 @@ module tb_counters;
     end else begin
       // Locked on a nominal PPS
       run_pps(0, 1000, 5200, 300);
-      // Early pulses are ignored and counted
+      // Early pulses are ignored and counted, three of them while locked
+      early_permille = 1000;
+      run_pps(1, 1000, 3000, 100);
+      early_permille = 500;
       run_pps(1, 1000, 5200, 1000);
       // Slow and fast clocks within tolerance
       run_pps(0, 1015, 4200, 1015);
@@ -618,11 +622,20 @@ module tb_counters;
       run_pps(2, 1000, 2500, 1000);
       run_pps(1, 1700, 3500, 100);
       run_pps(0, 1000, 4500, 333);
-      // Returns without a pending mission time, at phases on both sides of the half second
+      // Returns without a pending mission time, alternately before and past the half second
       mtime_on = 1'b0;
-      repeat (8) begin
+      for (int r = 0; r < 8; r++) begin
+        int period;
+        int target;
+        int first;
         run_pps(2, 1000, 2600, 1000);
-        run_pps(0, 990 + below(20), 3200, 1 + below(999));
+        period = 990 + below(20);
+        target = r % 2 == 0 ? 50 + below(400) : 550 + below(400);
+        // Place the first pulse so that the second, which re-acquires, meets the
+        // flywheel count drawn for it. Its edge is seen two cycles after the pulse.
+        first = int'((64'(target) + 3000 - 3 - t_cyc - 64'(period)) % 1000);
+        if (first == 0) first = 1000;
+        run_pps(0, period, 3200, first);
       end
       mtime_on = 1'b1;
       // Random mixture
