@@ -84,5 +84,6 @@ Limits beyond the single-upset bar
 - Two upsets in one weight row within one scrub period of the row make it uncorrectable. It raises WEIGHT_ECC and then contributes nothing to the sums, and its core or output neuron stays invalid until the host rewrites the row.
 - Two upsets in one rate memory word within one sweep (256 cycles) make the word uncorrectable at the next visit of its readout. That readout's count then restarts in an incomplete window, or its last count is taken as 0 or its high time as the specification gives, with no flag.
 - Two upsets in one in-flight entry while it waits make the entry uncorrectable, and its event is decided DEAD, early, when it reaches the head of the queue, with a FLIGHT_ECC fault.
+- The head register of the in-flight queue is loaded from the head entry's slot in every cycle. An upset of that register while the slot already holds a corrected error makes the head word uncorrectable for one cycle, and a FLIGHT_ECC fault is logged. The event stays in the queue and is decided at its own t0 + L from the slot, which still corrects, unless that cycle is the one in which it leaves the queue, when it is decided DEAD at t0 + L. Neither outcome is the early DEAD decision of the line above. ``trigger_upset`` keeps its upsets clear of this case, and a probe on a copy of its testbench showed both outcomes.
 - Upsets of one bit in two copies of a link error counter within one cycle leave the count wrong until the link group is reset, and the same in the periodic pulse count, its flags or the decoded period shifts every later periodic pulse until the next host commit or safe load.
 - Upsets of one bit in two copies of any other triplet within one cycle (a membrane, refractory count or counter, for example) leave its voted value wrong, because the copies refresh from the vote. The error stays for as long as the register keeps the value.
