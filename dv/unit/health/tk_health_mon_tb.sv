@@ -801,6 +801,35 @@ module tk_health_mon_tb;
     end
   endtask
 
+  // Flip one bit of the last count of readout r and start a local reset at the visit that
+  // reads it or one or two cycles after. That visit has no effect, so the first visit after
+  // the reset is the one that uses and writes back the word, and the flip counts once.
+  task automatic lost_visit_ecc(int r, int offset);
+    int pulses_before;
+    longint visit;
+    read_enable = 0;
+    while (read_busy) step();
+    pulses_before = rate_pulses;
+    upset_rate(r, 1, 1);
+    rate_singles++;
+    while ((cycle % longint'(SWEEP)) != longint'(r)) step();
+    visit = cycle;
+    repeat (offset) step();
+    apply_enable = 0;
+    local_rst = 1'b1;
+    run(16);
+    local_rst = 1'b0;
+    apply_enable = 1;
+    run(2 * SWEEP);
+    read_enable = 1;
+    if (rate_pulses - pulses_before != 1)
+      fail($sformatf("readout %0d, reset at visit + %0d: %0d corrections for one flip, last at cycle %0d",
+                     r, offset, rate_pulses - pulses_before, rate_pulse_cycle));
+    else
+      $display("  ok: readout %0d, reset at visit %0d + %0d, one correction at cycle %0d", r, visit,
+               offset, rate_pulse_cycle);
+  endtask
+
   int seed;
   string test_name;
   bit masked_seen;
@@ -864,6 +893,23 @@ module tk_health_mon_tb;
     expect_flag("FORCE_ON readout is not masked", ro_mask[RO_FORCE_ON], eff_mask(RO_FORCE_ON), 0);
     expect_flag("FORCE_OFF readout is masked", ro_mask[RO_FORCE_OFF], eff_mask(RO_FORCE_OFF), 1);
     expect_flag("hot readout is masked", ro_mask[RO_EXACT], eff_mask(RO_EXACT), 1);
+
+    // Run the visits lost to a local reset alone
+    if (test_name == "health_rate_reset_ecc") begin
+      $display("phase 2: corrected rate words at visits lost to a local reset");
+      lost_visit_ecc(37, 0);
+      run(WINDOW_CYCLES);
+      lost_visit_ecc(80, 1);
+      run(WINDOW_CYCLES);
+      lost_visit_ecc(150, 2);
+      run(WINDOW_CYCLES);
+      $display("rate words corrected %0d for %0d single flips", rate_pulses, rate_singles);
+      if (rate_pulses != rate_singles) fail("corrected rate words disagree with the single flips");
+      if (errors == 0) $display("PASS %s", test_name);
+      else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+      $finish;
+      wait (1'b0);
+    end
 
     $display("phase 2: hysteresis, dead recovery, stuck high, masking delay");
     target[RO_HYST] = 30;
