@@ -63,3 +63,29 @@ test-upset_count: $(BUILD)/fault/upset_tb/Vtb_upset_count
 		exit 1
 
 PREBUILD += $(BUILD)/fault/upset_tb/Vtb_upset_count
+
+# Corrected memory error counts, with flips into their own triplets
+ECC_COUNT_RTL := rtl/tk_ecc_count.v rtl/tk_counters_count.v rtl/tk_tmr_reg.v
+ECC_COUNT_TB := dv/unit/fault/tk_ecc_count_tb.sv dv/checkers/tk_tmr_reg_chk.sv
+TESTS += ecc_count
+
+$(BUILD)/fault/ecc_tb/Vtb_ecc_count: $(ECC_COUNT_RTL) $(ECC_COUNT_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building the corrected error count testbench in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl \
+		--top-module tk_ecc_count_tb --Mdir $(@D)/obj -o ../Vtb_ecc_count -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) \
+		$(ECC_COUNT_RTL) $(ECC_COUNT_TB) > $(@D)/build.log 2>&1 \
+		|| (tail -n 30 $(@D)/build.log; echo "FAIL ecc_count: build failed"; exit 1)
+
+.PHONY: test-ecc_count
+test-ecc_count: $(BUILD)/fault/ecc_tb/Vtb_ecc_count
+	@mkdir -p $(BUILD)/fault/ecc_count
+	@cd $(BUILD)/fault/ecc_count && ../ecc_tb/Vtb_ecc_count +name=ecc_count +seed=7 +verilator+rand+reset+2 \
+		+verilator+seed+7 +verilator+quiet $(call cov_file,ecc_count) > run.log 2>&1; status=$$?; \
+		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
+		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
+		if [ "$$last" = "PASS ecc_count" ] && [ $$status -eq 0 ]; then exit 0; fi; \
+		case "$$last" in "FAIL ecc_count"*) ;; *) echo "FAIL ecc_count: simulator ended without a verdict (exit $$status)";; esac; \
+		exit 1
+
+PREBUILD += $(BUILD)/fault/ecc_tb/Vtb_ecc_count
