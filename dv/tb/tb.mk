@@ -187,7 +187,7 @@ $(addprefix test-tb_,$(TB_UPSET_CASES)): test-tb_%: $(BUILD)/model/%.stim
 # Single upsets into the persistent counters and neuron state, corrected-error counts and short lows
 TB_STATE_UPSET_CASES := upset_link_counters upset_coinc_period upset_spike_drop upset_membranes \
 	upset_neuron_datapath upset_tmr_mismatch upset_rate_write upset_log_walk upset_rate_ecc \
-	upset_flight_ecc stuck_short_lows
+	upset_flight_ecc upset_ecc_count stuck_short_lows
 
 TESTS += $(addprefix tb_,$(TB_STATE_UPSET_CASES))
 PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_STATE_UPSET_CASES)))

@@ -8,7 +8,8 @@ from . import watchdog as W
 UPSET_COUNT = 0x0540
 UPSET_GROUPS = 12
 
-# Unit scope of each UPSET_COUNT group. The fault manager and the counts share group 11.
+# Unit scope of each UPSET_COUNT group. The fault manager, the upset counts and the
+# corrected-error counts share group 11.
 SCOPES = [
     ("*.u_input_cond.*", W.COND),
     ("*.u_link_rx*", W.LINK),
@@ -23,6 +24,7 @@ SCOPES = [
     ("*.u_counters.*", W.COUNT),
     ("*.u_fault_mgr.*", 11),
     ("*.u_upset_count.*", 11),
+    ("*.u_ecc_count*", 11),
 ]
 
 

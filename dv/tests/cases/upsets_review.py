@@ -271,10 +271,73 @@ def upset_flight_ecc(stim):
 upset_flight_ecc.seed = 285
 
 
+# Pulse and count triplets of the corrected-error counts, in the fault group of UPSET_COUNT
+ECC_COUNT = "*.u_ecc_count*"
+ECC_COUNTS = (0x0518, 0x051C, 0x0520, 0x0524, 0x0528)
+
+
+# Coded bits of the three 32-bit slices of a rate memory word; the rest are pad bits
+RATE_CODED = (32, 31, 31)
+
+
+def _rate_seed(base):
+    """First seed from base whose flip of one rate word lands on a coded bit of its slice."""
+    seed = base
+    while True:
+        mask = (1 << 64) - 1
+        state = (seed * 2654435761 + 977) & mask
+        draws = []
+        for _ in range(3):
+            state = (state * 6364136223846793005 + 1442695040888963407) & mask
+            draws.append(state >> 33)
+        if draws[2] % 32 < RATE_CODED[draws[0] % 3]:
+            return seed
+        seed += 1
+
+
+def upset_ecc_count(stim):
+    """Single upsets in the corrected-error count triplets around and away from counted rate words."""
+    origin, gen = _start(stim)
+    last = casekit.mix(gen, origin + 200, 20, 400, charged_every=3, jitter=60)
+
+    # One rate word flipped half a sweep before its visit v, then count copies flipped
+    # around v, where the correction passes the pulse and count triplets, and later. Flips
+    # are two cycles apart, because the triplet checker takes two flips of one triplet in
+    # consecutive cycles as a copy that was not repaired.
+    ledger = U.UpsetLedger()
+    visits = []
+    sweep = origin // 256 + 2
+    for k in range(12):
+        readout = (53 * k + 11) % C.N_RO
+        cycle = sweep * 256 + readout + 128
+        stim.upset_at(cycle, "%s@%d" % (RATE_WORDS, readout), _rate_seed(3301 + 20 * k))
+        visit = cycle + 128
+        visits.append(visit)
+        for j, offset in enumerate((k % 4 - 1, k % 4 + 1, 90)):
+            stim.upset_at(visit + offset, ECC_COUNT, 4401 + 10 * k + j)
+            ledger.add(visit + offset, ECC_COUNT)
+        sweep += 2
+    stim.note("%d count upsets from %d to %d" % (len(ledger.hits), ledger.hits[0][0], ledger.hits[-1][0]))
+
+    # Read the fault group and the rate count in mid-run, and every count at the end
+    middle = visits[5] + 120
+    stim.timed_rd(middle, U.UPSET_COUNT + 4 * 11, ledger.count(11, middle), 0xFFFF)
+    stim.timed_rd(middle + 8, RATE_ECC_COUNT, 6)
+    stim.extra_exp += ledger.lines()
+    for addr in ECC_COUNTS:
+        stim.extra_exp += ["reg %04X %X FFFFFFFF" % (addr, len(visits) if addr == RATE_ECC_COUNT else 0)]
+    _no_fault(stim)
+    casekit.finish(stim, max(last, visits[-1] + 400))
+
+
+upset_ecc_count.seed = 286
+
+
 CASES = {
     "upset_tmr_mismatch": upset_tmr_mismatch,
     "upset_rate_write": upset_rate_write,
     "upset_log_walk": upset_log_walk,
     "upset_rate_ecc": upset_rate_ecc,
     "upset_flight_ecc": upset_flight_ecc,
+    "upset_ecc_count": upset_ecc_count,
 }
