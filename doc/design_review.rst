@@ -189,3 +189,48 @@ the reference model and the RTL were fixed together.
      - Medium
      - A walk reads one slot of each log every cycle and writes a corrected entry back in the cycle after, unless an entry is written into that log in either cycle. The residual limit is two upsets in one entry within one walk of 32 cycles.
      - leaf_log_fifo (two upsets in one entry a walk apart, against a model of the slots), fault_mgr and health_mon (the same on their own logs), tb_upset_log_walk (FAULT_ECC_COUNT, MASKLOG_ECC_COUNT and the entries read back against the model)
+
+Hardening of the monitoring, logging and link path
+--------------------------------------------------
+
+The changes made after the upset hardening review to the log walks, the
+corrected-error counts, the rate memory write and bypass triplets, the link
+error counter triplets, the periodic pulse triplets and the stuck rule were
+reviewed against the single-upset bar, the Upset protection document and the
+interface specification. Their changes were read in full, and so was the final
+RTL of tk_link_rx, tk_coinc_cond, tk_coinc, tk_health_ro, tk_health_rate,
+tk_health_mon, tk_ram_1r1w, tk_log_fifo, tk_health_log, tk_ecc_count,
+tk_fault_mgr and tk_evt_out. In tk_trigger, tk_cfg, tk_cfg_regs, tk_top and
+tk_defs.vh only the changed lines and the logic around them were read. Each
+case was worked through the RTL cycle by cycle. Where no fix is listed, the
+finding is open and stands in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 28
+     - A HEALTH local reset that starts in the cycle of a visit, or one or two cycles after it, leaves that visit without effect, so the rate word it read is not written back. The visit still counts a corrected word in RATE_ECC_COUNT, and the first visit after the reset counts the same word again, so one upset counts two.
+     - Low
+     - Open. Count the corrections with the write-back of the visit (cycle v + 2), which the reset already drops, and give that cycle in Corrected memory errors.
+     - health_rate_reset_ecc (one flip of a last count, resets at v, v + 1 and v + 2, fails with two corrections for each flip)
+   * - 29
+     - The first visit after a HEALTH local reset restarts the window count and does not use the stored count word, yet a corrected count word is counted in RATE_ECC_COUNT. The specification exempts only the words of the first visits after the global reset, so it does not say whether this correction counts.
+     - Low
+     - Open. State the rule in Corrected memory errors.
+     - None, because there is no expected value until the specification gives one
+   * - 30
+     - A COND local reset clears the synchronizers, so every readout reads low for the reset and two more cycles. That low restarts the high time of every stuck-high readout, its stuck flag clears at the next visit, and the next mask update removes its auto-mask until the high time reaches HM_STUCK again (9,600 cycles at the reset value). With HM_DEAD_ON at its reset value of 0 nothing else keeps the readout masked, and in AND mode its tile then has no veto. Row 22 removed the same effect for a HEALTH local reset.
+     - Medium
+     - Open. Count every cycle in which COND is in local reset or settling as high for the stuck rule, as the monitor's own reset cycles are.
+     - None. The reference model refuses a readout that is high within 24 cycles of a conditioner reset, so no top-level case reaches it
+   * - 31
+     - The pulse and count triplets of the corrected-error counts (UPSET_COUNT group 11) were flipped by no test, and the model's upset scopes had no entry that names them, so a top-level case could not place such an upset.
+     - Low
+     - A unit test flips single copies of every triplet of the counts while all five stores pulse, the model's upset scopes name the counts in group 11, and a top-level case flips them around the visits that count rate words.
+     - ecc_count (counts and the mismatch flag every cycle against its own model, counts wrapped), tb_upset_ecc_count (UPSET_COUNT of group 11 and all five counts against the model, see known issues)
