@@ -18,6 +18,9 @@ Open before release
 - The flag that TMR_MISMATCH counts takes the disagreement of every triplet of the counters unit except its heartbeat, which still counts in UPSET_COUNT of COUNT. The reference model counts every triplet of the unit, so after eight heartbeat upsets ``tb_upset_count_beat`` reads UPSET_COUNT of COUNT as 8 and TMR_MISMATCH as 0 where 8 is expected. The register map says only that TMR_MISMATCH counts counter triplets, so either the flag takes the heartbeat too, or the map excludes it and the model follows.
 - The specification counts a weight correction when its write-back is done, but each weight memory counts it when the corrected row is taken for write-back, one tick earlier. A host write of the row in the write-back's slot drops the write-back as specified, yet the correction stays counted, and a local reset of the layer between the two drops the write-back, so the row is corrected and counted again after the reset. ``neuron_out_scrub_count`` fails on both, with 1 correction where 0 is expected and 2 where 1 is expected, and passes on a write-back alone.
 - The disagreement of a triplet in a weight memory or a weight port passes the mismatch register of that memory or port before the layer's own, while the other triplets of the layer reach the layer's register directly. An upset of a weight memory triplet in cycle n and one of a membrane in cycle n + 1 are therefore counted as one cycle of UPSET_COUNT, and upsets of both in one cycle as two, the opposite of the register map's rule. ``tb_upset_count_adjacent`` places six such pairs in layer 2 and reads 6 where 12 is expected. Both need two upsets within two cycles. The same-cycle order was found by reading, because the testbench places one ``upset_at`` per cycle.
+- The hardening changes of the monitoring, logging and link path (the log walks, the corrected-error counts and the triplets of the rate memory writes, the link error counters and the periodic pulse, with the stuck rule) have been reviewed (design review rows 35 to 38). The changes of the neural path, spike encoder, counters and trigger are reviewed apart. In tk_trigger, tk_cfg, tk_cfg_regs, tk_top and tk_defs.vh only the changed lines and the logic around them were read for this review.
+- ``health_rate_reset_ecc`` fails. A HEALTH local reset that starts in a visit cycle or one or two cycles after it voids that visit, but RATE_ECC_COUNT still counts a corrected word that the visit read, and the first visit after the reset counts the word again, so one upset counts two (design review row 35).
+- A COND local reset clears the synchronizers, and the low it gives every readout restarts the high time of stuck-high readouts, so each one loses its stuck flag and its auto-mask until its high time reaches HM_STUCK again. With HM_DEAD_ON at 0 and AND merge, its tile has no veto meanwhile (design review row 37). No test covers it, because the reference model refuses a readout that is high near a conditioner reset.
 - CI misses its time targets. A ``.ci/run`` of commit a55e5bd in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` ran for over 90 minutes, against the 60-minute limit on 2 cores, and its mutants had not ended then. It spent 1,873 s for the simulator builds (1,095 s of it the top-level simulator, most of it serial), 134 s of lint and 229 s of proofs beside the tests, and 3,084 s on the tests (188 passed). It ran while the long runs, layouts and gate-level runs used the other six cores. No 8-core run was timed on this commit. The CI of commit 70bd945 passed in 2,381 s on 8 cores against the 30-minute aim, and a ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores. The cuts made so far are a simulator without forced triplet copies, shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, lint and the proofs beside the tests, no coverage points on the constant-selected unpacking line of ``tk_cfg_active.v`` (72,510 to 49,820 points in the top-level simulator), and unit simulators compiled without optimization where that lowers their build and run time together. Not yet tried: splitting the serial part of the top-level build, lighter optimization of the health and coincidence unit simulators, and building the mutant copies without coverage.
 - The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its origin is at cycle 512 and it ends at cycle 908 counted from reset, so it runs three particles and a TREADY stall in the 396 cycles after the origin. ``make test-tb_short_icarus`` on this RTL took 190.9 s of wall time (33.9 s the compile and 157.0 s the run, about 10 cycles a second) at a load average of 9 to 18 on 8 cores, and a case with a commit would take about 100 s more. Over a third of the run time goes to the hand-built prefix adders of the time tag, which Icarus evaluates whole again for every bit that reads them. Writing them as plain sums under a define for Icarus alone halves the run, but it was not done, because the Icarus build would then simulate other RTL than the shipped one.
 
@@ -61,6 +64,8 @@ Verification
 - An upset that the testbench writes through VPI reaches the logic behind a triplet copy only because it is written 2 ns after the rising edge, before the falling edge at which Verilator evaluates the copies. A VPI write into a copy at the falling edge or after it is missed in part, and nothing reports it.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
+- The specification does not say whether a corrected count word counts in RATE_ECC_COUNT at the first visit after a HEALTH local reset, which restarts the count without using the word. The RTL counts it (design review row 29).
+- ``tb_upset_ecc_count``, the only top-level case that flips the triplets of the corrected-error counts, was run in the team's simulator only. Its Verilator run, which ``make test`` makes, has not been done yet.
 
 Implementation
 --------------
