@@ -12,3 +12,10 @@ public_flat_rw -module "tk_ram_1r1w" -var "mem"
 public_flat_rw -module "tk_ram_sp" -var "mem"
 public_flat_rw -module "tk_fifo" -var "mem"
 public_flat_rw -module "tk_log_fifo" -var "mem"
+// Plain registers of the review cases, reached only by patterns that name them
+public_flat_rw -module "tk_neuron_bank" -var "data_reg" @(negedge clk)
+public_flat_rw -module "tk_neuron_bank" -var "code_reg" @(negedge clk)
+public_flat_rw -module "tk_evt_out" -var "slot_reg"
+// Strobes that time those upsets
+public_flat_rd -module "tk_neuron_bank" -var "scrub_load"
+public_flat_rd -module "tk_weight_port" -var "capture"

@@ -76,6 +76,7 @@ module tb;
   `define TB_UPSET_MATCH $tb_upset_match
   `define TB_UPSET_NAMED $tb_upset_named
   `define TB_UPSET_LAST_MATCHES $tb_upset_last_matches
+  `define TB_SIGNAL_HIGH $tb_signal_high
 `else
   import "DPI-C" function int tb_mem_clear();
   import "DPI-C" function void tb_upset_seed(input int seed, input int used_words);
@@ -85,6 +86,7 @@ module tb;
   import "DPI-C" function int tb_upset_match(input string pattern, input int seed);
   import "DPI-C" function int tb_upset_named(input string pattern);
   import "DPI-C" function int tb_upset_last_matches(input string glob);
+  import "DPI-C" function int tb_signal_high(input string name);
   `define TB_MEM_CLEAR tb_mem_clear
   `define TB_UPSET_SEED tb_upset_seed
   `define TB_UPSET_FLIP tb_upset_flip
@@ -93,6 +95,7 @@ module tb;
   `define TB_UPSET_MATCH tb_upset_match
   `define TB_UPSET_NAMED tb_upset_named
   `define TB_UPSET_LAST_MATCHES tb_upset_last_matches
+  `define TB_SIGNAL_HIGH tb_signal_high
 `endif
 
   // Run state
@@ -162,6 +165,11 @@ module tb;
   string named_once;
   reg named_on;
   reg named_once_due;
+  reg when_armed;
+  string when_signal;
+  string when_pattern;
+  integer when_seed;
+  integer when_limit;
   integer named_every;
   integer named_next;
   integer named_copies;
@@ -391,6 +399,8 @@ module tb;
         end
       end else if (kind == "upset_named" || kind == "upset_at") begin
         upset_named_command(now);
+      end else if (kind == "upset_when") begin
+        upset_when_command(now);
       end else if (kind == "apb_bound") begin
         items = $sscanf(timed_line, "%s %d %s %d", word, c, kind, a);
         if (items != 4 || a < 0) tb_fail($sformatf("stimulus line %0d: bad apb_bound", stim_line_number));
@@ -584,7 +594,8 @@ module tb;
     end
 
     // Wake the write slot
-    if (upset_due || force_due || named_once_due || hb_due || (named_on && cyc >= named_next)) begin
+    if (upset_due || force_due || named_once_due || hb_due || when_armed ||
+        (named_on && cyc >= named_next)) begin
       ->deposit_wake;
     end
   end
@@ -628,6 +639,37 @@ module tb;
         named_next = now;
         $display("[%0d] upsets by pattern %0s every %0d cycles", now, pattern, a);
       end
+    end
+  endtask
+
+  // Arm one flip of a pattern for the first cycle in which a design signal is high
+  task upset_when_command(input integer now);
+    integer items;
+    integer c;
+    integer a;
+    integer b;
+    reg [8*64-1:0] word;
+    reg [8*64-1:0] kind;
+    reg [8*512-1:0] signal_text;
+    reg [8*512-1:0] text;
+    begin
+      signal_text = 0;
+      text = 0;
+      items = $sscanf(timed_line, "%s %d %s %s %s %d %d", word, c, kind, signal_text, text, a, b);
+      if (items != 7 || b <= 0 || when_armed) begin
+        tb_fail($sformatf("stimulus line %0d: bad upset_when command", stim_line_number));
+      end
+      when_signal = $sformatf("%0s", signal_text);
+      when_pattern = $sformatf("%0s", text);
+      when_seed = a;
+      when_limit = now + b;
+      if (`TB_SIGNAL_HIGH(when_signal) < 0) begin
+        tb_fail($sformatf("upset_when: no signal %0s", when_signal));
+      end
+      if (`TB_UPSET_MATCH(when_pattern, when_seed) == 0) begin
+        tb_fail($sformatf("a part of upset pattern %0s matches no target", when_pattern));
+      end
+      when_armed = 1'b1;
     end
   endtask
 
@@ -760,6 +802,20 @@ module tb;
     if (named_once_due) begin
       named_once_due = 1'b0;
       upset_named_flip(named_once);
+    end
+    if (when_armed && timed_go && !end_reached) begin
+      if (`TB_SIGNAL_HIGH(when_signal) == 1) begin
+        when_armed = 1'b0;
+        $display("[%0d] %0s high", cyc, when_signal);
+        if (`TB_UPSET_MATCH(when_pattern, when_seed) == 0) tb_fail("upset_when: no target");
+        upset_named_flip(when_pattern);
+      end else if (cyc >= when_limit) begin
+        when_armed = 1'b0;
+        tb_fail($sformatf("upset_when: %0s not high by cycle %0d", when_signal, when_limit));
+      end
+    end else if (when_armed) begin
+      when_armed = 1'b0;
+      tb_fail("upset_when: stimulus ended before its signal was high");
     end
     if (named_on && cyc >= named_next) begin
       named_next = named_next + named_every;
@@ -1166,6 +1222,7 @@ module tb;
     upset_done = 0;
     named_on = 1'b0;
     named_once_due = 1'b0;
+    when_armed = 1'b0;
     named_copies = 0;
     named_words = 0;
     apb_bound = 0;

@@ -9,7 +9,8 @@
 #define MAX_TARGETS 65536
 #define NAME_LEN 512
 
-enum { KIND_TMR = 0, KIND_TMR_CFG = 1, KIND_RAM = 2, KIND_RAM_OTHER = 3, KIND_ARRAY = 4 };
+enum { KIND_TMR = 0, KIND_TMR_CFG = 1, KIND_RAM = 2, KIND_RAM_OTHER = 3, KIND_ARRAY = 4, KIND_PLAIN = 5 };
+#define KIND_COUNT 6
 
 struct target {
   vpiHandle copy[3];
@@ -19,6 +20,7 @@ struct target {
   int width;
   int words;
   int zero_at_start;
+  const char *plain;
   char name[NAME_LEN];
 };
 
@@ -40,9 +42,25 @@ static unsigned draw(void) {
   return (unsigned)(upset_state >> 33);
 }
 
-/* Variables of one scope that the upsets and the preload use */
-enum { VAR_COPY0 = 0, VAR_COPY1, VAR_COPY2, VAR_MEM, VAR_COUNT };
-static const char *const var_names[VAR_COUNT] = {"copy0_reg", "copy1_reg", "copy2_reg", "mem"};
+/* Variables of one scope that the upsets and the preload use. The plain ones
+   are flops and arrays outside the triplets and RAM wrappers, each a target of
+   its own that only a glob ending in its name reaches. */
+enum {
+  VAR_COPY0 = 0,
+  VAR_COPY1,
+  VAR_COPY2,
+  VAR_MEM,
+  VAR_DATA,
+  VAR_CODE,
+  VAR_SLOT,
+  VAR_COUNT
+};
+#define VAR_PLAIN_FIRST VAR_DATA
+static const char *const var_names[VAR_COUNT] = {"copy0_reg", "copy1_reg", "copy2_reg", "mem",
+                                                 "data_reg",  "code_reg",  "slot_reg"};
+static const char *const plain_modules[VAR_COUNT] = {NULL, NULL, NULL, NULL,
+                                                     "tk_neuron_bank", "tk_neuron_bank",
+                                                     "tk_evt_out"};
 
 /* Find the variables declared in this very scope. Walk its own items once,
    because a lookup by full name searches from the top of the design in some
@@ -83,6 +101,39 @@ static int in_control_scope(const char *scope) {
   return 0;
 }
 
+/* Add the plain registers and arrays of one scope */
+static void add_plain_targets(const char *scope, const char *definition, vpiHandle vars[VAR_COUNT]) {
+  int v;
+
+  for (v = VAR_PLAIN_FIRST; v < VAR_COUNT; v++) {
+    struct target *t;
+    vpiHandle word;
+
+    if (!vars[v] || !definition || strcmp(definition, plain_modules[v]) != 0 ||
+        target_count >= MAX_TARGETS) {
+      continue;
+    }
+    t = &targets[target_count];
+    memset(t, 0, sizeof *t);
+    snprintf(t->name, NAME_LEN, "%s.%s", scope, var_names[v]);
+    t->kind = KIND_PLAIN;
+    t->plain = var_names[v];
+    if (vpi_get(vpiType, vars[v]) == vpiReg) {
+      t->copy[0] = vars[v];
+      t->width = vpi_get(vpiSize, vars[v]);
+    } else {
+      word = vpi_handle_by_index(vars[v], 0);
+      if (!word) {
+        continue;
+      }
+      t->mem = vars[v];
+      t->words = vpi_get(vpiSize, vars[v]);
+      t->width = vpi_get(vpiSize, word);
+    }
+    target_count++;
+  }
+}
+
 static void add_target(vpiHandle handle, const char *scope, const char *definition,
                        const char *parent) {
   vpiHandle vars[VAR_COUNT];
@@ -104,6 +155,7 @@ static void add_target(vpiHandle handle, const char *scope, const char *definiti
     array = mem != NULL;
   }
 
+  add_plain_targets(scope, definition, vars);
   if (!copy0 && !mem) {
     return;
   }
@@ -231,7 +283,7 @@ static void walk(vpiHandle scope, const char *parent) {
 static void scan_design(void) {
   vpiHandle iter;
   vpiHandle top;
-  int counts[5] = {0, 0, 0, 0, 0};
+  int counts[KIND_COUNT] = {0, 0, 0, 0, 0, 0};
   int control = 0;
   int list = 0;
   int i;
@@ -256,7 +308,8 @@ static void scan_design(void) {
              "%d weight macros, %d other macros, %d control triplets\n",
              counts[KIND_TMR], counts[KIND_TMR_CFG], counts[KIND_RAM], counts[KIND_RAM_OTHER],
              control);
-  vpi_printf("upset scan: %d flop arrays\n", counts[KIND_ARRAY]);
+  vpi_printf("upset scan: %d flop arrays, %d plain registers and arrays\n", counts[KIND_ARRAY],
+             counts[KIND_PLAIN]);
 
   /* List every target for +upset_list, to help write name patterns */
   if (vpi_get_vlog_info(&info)) {
@@ -268,8 +321,11 @@ static void scan_design(void) {
   }
   for (i = 0; list && i < target_count; i++) {
     vpi_printf("upset target %s %s %d x %d\n", targets[i].name,
-               targets[i].mem ? (targets[i].kind == KIND_ARRAY ? "array" : "macro") : "triplet",
-               targets[i].mem ? targets[i].words : 3, targets[i].width);
+               targets[i].kind == KIND_PLAIN
+                   ? "plain"
+                   : (targets[i].mem ? (targets[i].kind == KIND_ARRAY ? "array" : "macro")
+                                     : "triplet"),
+               targets[i].mem ? targets[i].words : (targets[i].plain ? 1 : 3), targets[i].width);
   }
 }
 
@@ -291,7 +347,7 @@ static int mem_clear(void) {
   scan_design();
   memset(zero, 0, sizeof zero);
   for (i = 0; i < target_count; i++) {
-    if (!targets[i].mem || !targets[i].zero_at_start) {
+    if (!targets[i].mem || !targets[i].zero_at_start || targets[i].plain) {
       continue;
     }
     for (w = 0; w < targets[i].words; w++) {
@@ -426,6 +482,23 @@ static int glob_match(const char *pattern, const char *name) {
   return *pattern == '\0';
 }
 
+/* Match a glob against a target. A plain target needs a glob that ends in its
+   variable name, so the patterns of the triplet groups never reach it. */
+static int target_match(const char *glob, const struct target *t) {
+  size_t glob_length;
+  size_t name_length;
+
+  if (t->plain) {
+    glob_length = strlen(glob);
+    name_length = strlen(t->plain);
+    if (glob_length <= name_length || glob[glob_length - name_length - 1] != '.' ||
+        strcmp(glob + glob_length - name_length, t->plain) != 0) {
+      return 0;
+    }
+  }
+  return glob_match(glob, t->name);
+}
+
 /* Split off an optional word range "@FIRST-LAST" or "@WORD" from one glob */
 static void word_range(char *glob, int *first, int *last) {
   char *at = strchr(glob, '@');
@@ -443,7 +516,7 @@ static void word_range(char *glob, int *first, int *last) {
 
 /* Match a name against a comma-separated list of globs, and give the word
    range of the first glob that matches */
-static int list_match(const char *patterns, const char *name, int *first, int *last) {
+static int list_match(const char *patterns, const struct target *t, int *first, int *last) {
   char one[NAME_LEN];
   const char *start = patterns;
   const char *comma;
@@ -456,7 +529,7 @@ static int list_match(const char *patterns, const char *name, int *first, int *l
       memcpy(one, start, length);
       one[length] = '\0';
       word_range(one, first, last);
-      if (glob_match(one, name)) {
+      if (target_match(one, t)) {
         return 1;
       }
     }
@@ -499,7 +572,7 @@ static void named_select(const char *patterns) {
   }
   named_count = 0;
   for (i = 0; i < target_count; i++) {
-    if (targets[i].width <= 256 && list_match(patterns, targets[i].name, &first, &last)) {
+    if (targets[i].width <= 256 && list_match(patterns, &targets[i], &first, &last)) {
       named_first[named_count] = first;
       named_last[named_count] = last;
       named_pool[named_count++] = i;
@@ -531,7 +604,7 @@ static int every_glob_matches(const char *patterns) {
     word_range(one, &first, &last);
     count = 0;
     for (i = 0; i < target_count; i++) {
-      count += targets[i].width <= 256 && glob_match(one, targets[i].name);
+      count += targets[i].width <= 256 && target_match(one, &targets[i]);
     }
     vpi_printf("upset pattern part %s: %d targets\n", one, count);
     all = all && count > 0;
@@ -564,6 +637,8 @@ static int upset_match(const char *patterns, int seed) {
     const struct target *t = &targets[named_pool[i]];
     if (t->mem) {
       words += t->kind == KIND_RAM && t->words > ram_used_words ? ram_used_words : t->words;
+    } else if (t->plain) {
+      words++;
     } else {
       triplets++;
     }
@@ -607,6 +682,9 @@ static int upset_named(const char *patterns) {
     }
     index = first + (int)(named_draw() % (unsigned)(limit - first));
     h = vpi_handle_by_index(t->mem, index);
+  } else if (t->plain) {
+    index = (int)(named_draw() % 1u);
+    h = t->copy[0];
   } else {
     index = (int)(named_draw() % 3u);
     h = t->copy[index];
@@ -621,9 +699,27 @@ static int upset_named(const char *patterns) {
   vec[bit / 32].aval ^= 1u << (bit % 32);
   put_word(h, t->width, vec);
   upset_count++;
-  vpi_printf("upset %d: %s %s[%d] bit %d\n", upset_count, t->name, t->mem ? "mem" : "copy", index,
-             bit);
-  return t->mem ? 1 : 0;
+  vpi_printf("upset %d: %s %s[%d] bit %d\n", upset_count, t->name,
+             t->plain ? "plain" : (t->mem ? "mem" : "copy"), index, bit);
+  return t->plain ? 2 : (t->mem ? 1 : 0);
+}
+
+/* Read a one-bit signal by its full name, 1 when it is high */
+static int signal_high(const char *name) {
+  static char last_name[NAME_LEN];
+  static vpiHandle last_handle;
+  s_vpi_value value;
+
+  if (!last_handle || strcmp(name, last_name) != 0) {
+    last_handle = vpi_handle_by_name((PLI_BYTE8 *)name, NULL);
+    snprintf(last_name, sizeof last_name, "%s", name);
+  }
+  if (!last_handle) {
+    return -1;
+  }
+  value.format = vpiIntVal;
+  vpi_get_value(last_handle, &value);
+  return value.value.integer != 0;
 }
 
 static double wall_seconds(void) {
@@ -634,7 +730,7 @@ static double wall_seconds(void) {
 
 /* Say whether the target of the last upset by pattern matches a glob */
 static int upset_last_matches(const char *glob) {
-  return named_hit >= 0 && glob_match(glob, targets[named_hit].name);
+  return named_hit >= 0 && target_match(glob, &targets[named_hit]);
 }
 
 /* Entry points for DPI */
@@ -659,6 +755,8 @@ int tb_upset_match(const char *pattern, int seed) { return upset_match(pattern, 
 int tb_upset_named(const char *pattern) { return upset_named(pattern); }
 
 int tb_upset_last_matches(const char *glob) { return upset_last_matches(glob); }
+
+int tb_signal_high(const char *name) { return signal_high(name); }
 
 double tb_wall_seconds(void) { return wall_seconds(); }
 
@@ -765,6 +863,17 @@ static PLI_INT32 systf_upset_last_matches(PLI_BYTE8 *data) {
   return 0;
 }
 
+static PLI_INT32 systf_signal_high(PLI_BYTE8 *data) {
+  vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
+  vpiHandle args = vpi_iterate(vpiArgument, call);
+  char name[NAME_LEN];
+  (void)data;
+  arg_string(args, name, sizeof name);
+  vpi_free_object(args);
+  return_int(signal_high(name));
+  return 0;
+}
+
 static PLI_INT32 systf_wall(PLI_BYTE8 *data) {
   vpiHandle call = vpi_handle(vpiSysTfCall, NULL);
   s_vpi_value value;
@@ -799,6 +908,7 @@ static void register_all(void) {
   register_one("$tb_upset_match", systf_upset_match, vpiSysFunc, vpiIntFunc);
   register_one("$tb_upset_named", systf_upset_named, vpiSysFunc, vpiIntFunc);
   register_one("$tb_upset_last_matches", systf_upset_last_matches, vpiSysFunc, vpiIntFunc);
+  register_one("$tb_signal_high", systf_signal_high, vpiSysFunc, vpiIntFunc);
   register_one("$tb_wall_seconds", systf_wall, vpiSysFunc, vpiRealFunc);
 }
 

@@ -234,6 +234,9 @@ class Stim:
     def upset_at(self, cycle, pattern, seed):
         self._at(cycle, "upset_at %s %d" % (pattern, seed))
 
+    def upset_when(self, cycle, signal, pattern, seed, wait):
+        self._at(cycle, "upset_when %s %s %d %d" % (signal, pattern, seed, wait))
+
     def apb_bound(self, cycle, limit):
         self._at(cycle, "apb_bound %d" % limit)
 
