@@ -196,3 +196,14 @@ $(addprefix test-tb_,$(TB_STATE_UPSET_CASES)): test-tb_%: $(BUILD)/model/%.stim
 	@$(call tb_run,tb_$*,$*,)
 
 .PHONY: $(addprefix test-tb_,$(TB_STATE_UPSET_CASES))
+
+# Single upsets of the plain registers behind the weight write-back, the host read-back and the message queue
+TB_PLAIN_UPSET_CASES := upset_weight_writeback upset_queue_ecc
+
+TESTS += $(addprefix tb_,$(TB_PLAIN_UPSET_CASES))
+PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_PLAIN_UPSET_CASES)))
+
+$(addprefix test-tb_,$(TB_PLAIN_UPSET_CASES)): test-tb_%: $(BUILD)/model/%.stim
+	@$(call tb_run,tb_$*,$*,)
+
+.PHONY: $(addprefix test-tb_,$(TB_PLAIN_UPSET_CASES))

@@ -29,8 +29,8 @@ SETTLE = 128
 MSG_SLOTS = 4
 MSG_HEADER = 0xE5 << 24 | 1 << 20 | 8 << 8
 
-# CONFIG bit 31 flags an uncorrectable queued word. The testbench cannot reach
-# the message queue, so every message the model writes has it clear.
+# CONFIG bit 31 flags an uncorrectable queued word. No case flips two bits of
+# one queued word, so every message the model writes has it clear.
 QUEUE_UNCORR_BIT = 31
 QUEUE_UNCORR_CLEAR = 0
 
