@@ -168,12 +168,12 @@ the reference model and the RTL were fixed together.
      - A weight row read with one corrected bit was re-encoded for its scrub write-back from the plain decoded row register. An upset of that register in its encode cycle wrote a wrong row back under a valid code, so every later read decoded clean and the wrong weight stayed without WEIGHT_ECC until the host rewrote the row.
      - High
      - Each bank keeps a coded copy of the read word, the encode of its decode or the word as read when it is uncorrectable, and writes back only from that copy and never an uncorrectable word. The decoded register feeds the datapath alone.
-     - neural (a single-bit weight error, then the decoded row register flipped in its encode cycle, 12 times: rows in memory, corrections counted, outputs against the reference). The decoded row register is a plain flop, which the top-level testbench cannot reach.
+     - neural (a single-bit weight error, then the decoded row register flipped in its encode cycle, 12 times: rows in memory, corrections counted, outputs against the reference), tb_upset_weight_writeback (a single-bit error in 12 rows of both layers, then the decoded row register or, in a second pass, the coded copy flipped in the write-back load cycle: every row read back exact, NN_ECC_COUNT one correction a row for the decoded row and two for the coded copy, decisions and messages against the model)
    * - 24
      - The host's weight read-back was captured into its triplet from the same plain decoded register, so one upset there was taken by all three copies and NN_RDATA read wrong with NN_WSTATUS clean. NN_INVALID was read from a plain register in both layers.
      - Medium
      - The read-back triplet holds the coded copy of row 23 and is decoded at the port. The invalid flags of both layers are triplets.
-     - neural (the decoded row register flipped during 12 host reads, NN_RDATA exact and NN_WSTATUS as stored, and upsets of the invalid flag triplets), tb_upset_membranes (invalid flag copies of both layers, UPSET_COUNT against the model)
+     - neural (the decoded row register flipped during 12 host reads, NN_RDATA exact and NN_WSTATUS as stored, and upsets of the invalid flag triplets), tb_upset_weight_writeback (the decoded row register and then the coded copy flipped in the capture cycle of host reads of 12 rows of both layers: NN_RDATA exact, NN_WSTATUS clean, nothing counted), tb_upset_membranes (invalid flag copies of both layers, UPSET_COUNT against the model)
    * - 25
      - TMR_MISMATCH counted through one plain flop. An upset set it with no disagreement, so the count was one high, or cleared it in the cycle after a real disagreement, which was then never counted, and TMR_MISMATCH and UPSET_COUNT disagreed.
      - Medium

@@ -32,10 +32,9 @@ Verification
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
 - No 32-bit event or class counter wraps in simulation time, because that takes 2^32 events. Counter wrap is tested by near-wrap values written into all three copies in the ``counters`` unit test. At the top level ``tb_counter_wrap`` wraps the 16-bit time base and the prescale counts under ``make test-long`` only, while in ``make test`` ``tb_upset_100k`` decides events across the time base wrap and ``tb_prescale`` brings the prescale counts round.
 - The mutant equivalence proofs run at the proof size. Rows whose text occurs more than once in their file (now M45 only) are found by their line number alone, so an edit above such a row must correct its number. The draw can pick a line inside a constant function, which makes a weak mutant.
-- The top-level upset cases reach only triplet copies and memory arrays, because the testbench cannot deposit into plain flops under Verilator. The unprotected groups of ``doc/upsets.rst`` and the coded words of the message queue, a register array, are therefore not upset at the top level. The queue words are flipped in the ``evt_out_upset`` unit test.
+- The top-level upset cases reach triplet copies, memory arrays and three plain registers that ``dv/tb/tb.vlt`` makes public (the decoded row and the coded copy of every weight bank, and the message queue slots). The other unprotected groups of ``doc/upsets.rst`` are not upset at the top level, because the testbench cannot deposit into a flop that is not public under Verilator.
+- The decoded row flips of ``tb_upset_weight_writeback`` fall in quiet spans with no spike, so the change of one tick's sums that an upset of this unprotected register can make is not checked at the top level. Its flips of the decoded row and the coded copy are timed by the design's own write-back load and port capture strobes, because the specification gives no cycle for either. A strobe in a wrong cycle would move the flip, and only a changed count or read-back would show it.
 - The testbench applies upsets, forced words and heartbeat levels in a slot 2 ns after the rising edge, which gives the same cycle in Verilator and in the team's simulator. Of the cases with ``hb`` lines only ``tb_local_reset_count`` was run in the team's simulator to show it, and ``tb_upset_log_walk`` was not run there again.
-- The decoded row register of a weight bank and its coded copy are plain flops, which the top-level testbench cannot reach, so the upsets of design review rows 23 and 24 (the weight write-back and the host read-back) are tested in the ``neural`` unit test only, on layer-1 core 2.
-- QUEUE_ECC_COUNT has no top-level case, because the message queue is a register array that the testbench cannot reach.
 - No top-level case makes a weight row uncorrectable, so WEIGHT_UNCORR and CORE_INVALID are never checked in a message. The flags are checked per tick in the ``neural`` unit test and their join into the event in the trigger unit tests.
 - The long upset runs (``tb_upset_100k`` and ``tb_upset_2M``) check decisions, messages, counters, read-backs and PREADY, but not UPSET_COUNT, because the testbench does not count their upsets by unit group. The shorter ``tb_upset_*`` cases check every group's count.
 - The coincidence unit, trigger, link group, counters, event output and input conditioner gather their triplet mismatches without a register, so ``tb_upset_mismatch`` flips the mismatch triplets of the configuration unit, health monitor, spike encoder, both neuron layers and fault manager only.
@@ -49,7 +48,7 @@ Verification
 - The HM_STATUS reads of the upset cases may wait up to 1,024 cycles, a bound the testbench chose because the specification gives none.
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
 - The model refuses a hit in the tick where a spike encoder reset's settle time ends and a window that closes during a trigger reset, because the specification leaves both open. It takes HM_WINDOW and the health thresholds from the cycle after the flush, and ``busy_i`` covers the mask updates after the safe load of ``tb_safe_mode`` for that reason.
-- RATE_ECC_COUNT, FLIGHT_ECC_COUNT, FAULT_ECC_COUNT and MASKLOG_ECC_COUNT are read at the top level only by ``tb_upset_rate_ecc``, ``tb_upset_flight_ecc`` and ``tb_upset_log_walk``. Their expected values are the numbers of single flips that each case places, counted in the case file, because the model does not compute these counts. The corrected-word pulses are checked cycle by cycle in ``leaf_log_fifo``, ``fault_mgr``, ``evt_out_upset`` and ``trigger_upset``, per visit in ``health_mon``, and the register reads in ``cfg_regs``.
+- QUEUE_ECC_COUNT, RATE_ECC_COUNT, FLIGHT_ECC_COUNT, FAULT_ECC_COUNT and MASKLOG_ECC_COUNT are read at the top level only by ``tb_upset_queue_ecc``, ``tb_upset_rate_ecc``, ``tb_upset_flight_ecc`` and ``tb_upset_log_walk``, and the corrected rows of NN_ECC_COUNT after planted errors only by ``tb_upset_weight_writeback``. Their expected values are the numbers of single flips that each case places, counted in the case file, because the model does not compute these counts. The corrected-word pulses are checked cycle by cycle in ``leaf_log_fifo``, ``fault_mgr``, ``evt_out_upset`` and ``trigger_upset``, per visit in ``health_mon``, and the register reads in ``cfg_regs``.
 - The fault and mask log walks meet random pushes, pops and bit flips only in ``leaf_log_fifo``. The ``fault_mgr`` and ``health_mon`` tests flip log entries in directed cases.
 - No top-level case raises CFG_ECC, WEIGHT_ECC or FLIGHT_ECC together with a watchdog fault, so the mixed order of the fault log is tested only in the ``fault_mgr`` unit test, which raises all sources in one cycle.
 - The stuck-state hooks and ``force_cfg`` turn every assertion off for a few cycles around a deposit, because the triplet checkers see three copies change with no load.
