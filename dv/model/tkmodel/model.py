@@ -682,9 +682,10 @@ class Model:
         last_tick = self.horizon // TICK
         for k in range(last_tick + 1):
             tick_end = k * TICK + TICK - 1
+            # A held tick keeps its overflow flag, as every other flag
             if held(tick_end) or self.watchdog.neural_held(k):
                 layers.clear()
-                self.nn_flags[k] = 1 << 3
+                self.nn_flags[k] = (1 if k in self.overflow_ticks else 0) | 1 << 3
                 continue
             flags = 1 if k in self.overflow_ticks else 0
 

@@ -65,7 +65,10 @@ def encode_spikes(rises, held, flushes, end, resets=()):
     flush_set = set(flushes)
     reset_list = sorted(resets)
 
-    # Pending counts clear in every reset cycle, and a tick that meets one sends nothing
+    # Pending counts clear in every reset and settle cycle, and a tick that meets one
+    # sends nothing. Its cycles after the settle count hits as usual, and its last
+    # cycle still takes one from a pending count, because only the output of a held
+    # tick is suppressed.
     def reset_between(low, high):
         return any(a <= high and low <= b - 1 for a, b in reset_list)
 
@@ -87,9 +90,8 @@ def encode_spikes(rises, held, flushes, end, resets=()):
                 if cleared or reset_between(last + 1, tick_end):
                     pc = 0
                     break
-                if tick_held(tick_end // TICK):
-                    raise ValueError("pending spikes of input %d in the tick after an encoder reset" % index)
-                spikes.setdefault(tick_end // TICK, set()).add(index)
+                if not tick_held(tick_end // TICK):
+                    spikes.setdefault(tick_end // TICK, set()).add(index)
                 pc -= 1
                 tick_end += TICK
             if pc and any(last < f < stop for f in flush_list):
@@ -102,11 +104,10 @@ def encode_spikes(rises, held, flushes, end, resets=()):
             if held(n) or in_reset(n) or n in flush_set:
                 pc = 0
                 continue
-            if reset_between(n // TICK * TICK, n):
-                raise ValueError("hit of input %d at %d in a tick that an encoder reset holds" % (index, n))
             a = pc + 1
             if n % TICK == TICK - 1:
-                spikes.setdefault(n // TICK, set()).add(index)
+                if not tick_held(n // TICK):
+                    spikes.setdefault(n // TICK, set()).add(index)
                 a -= 1
             if a > PEND_MAX:
                 overflow.add(n // TICK)

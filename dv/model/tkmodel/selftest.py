@@ -76,6 +76,11 @@ def test_encoder():
     spikes, overflow, dropped = encode_spikes([[0, 1, 2, 3]], lambda n: n >= 8, [], 100)
     check("held tick clears", (spikes, dropped), ({}, 1))
 
+    # Reset and settle over cycles 20 to 39, so tick 2 is held. Its two later hits count, its
+    # last cycle takes one of them without a spike, and the other spikes in tick 3.
+    spikes, overflow, dropped = encode_spikes([[25, 42, 43]], lambda n: False, [], 100, resets=[(20, 40)])
+    check("hits after the settle", (spikes, sorted(overflow), dropped), ({3: {0}}, [], 0))
+
 
 def first_event(stim):
     model = Model(stim).run()
