@@ -135,7 +135,7 @@ $(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus): test-tb_%_icarus: $(TB_I
 
 TB_WD_UNITS := cond link health coinc spike l1 l2 trigger cfg evt_out count
 TB_WD_CASES := $(addprefix local_reset_,$(TB_WD_UNITS)) $(addprefix stuck_,$(TB_WD_UNITS)) \
-	safe_mode evt_out_cut long_waits fault_log_full wd_period
+	safe_mode evt_out_cut long_waits fault_log_full wd_period spike_settle_hit
 
 # The stuck-state hooks of the units are compiled in where their files exist. A case
 # that needs a missing hook fails when it calls it.
@@ -196,3 +196,14 @@ $(addprefix test-tb_,$(TB_STATE_UPSET_CASES)): test-tb_%: $(BUILD)/model/%.stim
 	@$(call tb_run,tb_$*,$*,)
 
 .PHONY: $(addprefix test-tb_,$(TB_STATE_UPSET_CASES))
+
+# Single upsets of the plain registers behind the weight write-back, the host read-back and the message queue
+TB_PLAIN_UPSET_CASES := upset_weight_writeback upset_queue_ecc
+
+TESTS += $(addprefix tb_,$(TB_PLAIN_UPSET_CASES))
+PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_PLAIN_UPSET_CASES)))
+
+$(addprefix test-tb_,$(TB_PLAIN_UPSET_CASES)): test-tb_%: $(BUILD)/model/%.stim
+	@$(call tb_run,tb_$*,$*,)
+
+.PHONY: $(addprefix test-tb_,$(TB_PLAIN_UPSET_CASES))
