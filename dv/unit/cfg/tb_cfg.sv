@@ -616,6 +616,11 @@ module tb_cfg;
     bit [31:0] requested[WORDS];
     int seq_before, flush_before, apply_before;
     wait_commit_idle();
+
+    // Check the stimulus against the range check of the model
+    if (!expect_refuse && first_refused(shadow_img) >= 0)
+      fail($sformatf("stimulus: commit expected to pass with word %0h out of range",
+                     first_refused(shadow_img)));
     seq_before   = seq_count;
     flush_before = flush_count;
     apply_before = apply_count;

@@ -39,17 +39,42 @@ task automatic wait_scrub_past(int i);
 endtask
 
 // Bring a field into its range
+// The words of a cross-word rule (TIME_NOMINAL and TIME_TOLERANCE, HM_HOT_ON and HM_HOT_OFF,
+// HM_DEAD_ON and HM_DEAD_OFF) are drawn against their partner in the shadow set, because the
+// check refuses the later word of a pair that breaks its rule.
 function automatic bit [31:0] legalize(int i, bit [31:0] v);
+  longint low, high;
+  longint nominal = longint'(shadow_img[7][26:0]);
+  longint tolerance = longint'(shadow_img[8][23:0]);
+  longint field_span = longint'(1) << 24;
   v &= model_mask(i);
   case (i)
     1: v[7:0] = 96 + v[7:0] % 160;
     2: for (int f = 0; f < 4; f++) v[8*f+:6] = 1 + v[8*f+:6] % 32;
     3: if (v[3:0] == 0) v[3:0] = 1;
-    7: v[26:0] = 1024 + v[26:0] % 100000000;
-    8: v[23:0] = 0;
+    7: begin
+      low  = (4 * tolerance + 1 > 1024) ? 4 * tolerance + 1 : 1024;
+      high = (longint'(1) << 27) - 1 - tolerance;
+      v[26:0] = 27'(low + longint'(v[26:0]) % (high - low + 1));
+    end
+    8: begin
+      high = (nominal - 1) / 4;
+      if ((longint'(1) << 27) - 1 - nominal < high) high = (longint'(1) << 27) - 1 - nominal;
+      if (field_span - 1 < high) high = field_span - 1;
+      if (high < 0) high = 0;
+      v[23:0] = 24'(longint'(v[23:0]) % (high + 1));
+    end
     9: if (v[15:0] < 16) v[15:0] = 16;
-    11: v[23:0] = 0;
-    13: v[23:0] = 24'hFFFFFF;
+    10: begin
+      low = longint'(shadow_img[11][23:0]);
+      v[23:0] = 24'(low + longint'(v[23:0]) % (field_span - low));
+    end
+    11: v[23:0] = 24'(longint'(v[23:0]) % (longint'(shadow_img[10][23:0]) + 1));
+    12: v[23:0] = 24'(longint'(v[23:0]) % (longint'(shadow_img[13][23:0]) + 1));
+    13: begin
+      low = longint'(shadow_img[12][23:0]);
+      v[23:0] = 24'(low + longint'(v[23:0]) % (field_span - low));
+    end
     default: ;
   endcase
   if (i >= 'hD0 && i < 'hE0) v[5:0] = v[5:0] % 49;
