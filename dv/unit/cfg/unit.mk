@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 CFG_TESTS := cfg_regs cfg_errors cfg_commit cfg_refuse cfg_safe cfg_reset cfg_upset cfg_random \
 	cfg_scrub cfg_scrub_meet cfg_flop_upset cfg_refuse_timing cfg_apb_upset cfg_copy_upset \
 	cfg_check_upset cfg_read_upset
@@ -43,10 +45,10 @@ $(BUILD)/cfg/split/Vtb_cfg: $(CFG_DEPS) dv/checkers/tk_ram_sp_chk.sv
 		|| (tail -n 30 $(@D).build.log; echo "FAIL cfg: build"; exit 1)
 
 $(addprefix test-,$(CFG_TESTS)): test-%: $(BUILD)/cfg/all/Vtb_cfg
-	$(BUILD)/cfg/all/Vtb_cfg +test=$* +seed=1 $(call cov_file,$*)
+	$(call unit_run,$*,$(BUILD)/cfg/run/$*.log,$(BUILD)/cfg/all/Vtb_cfg +test=$* +seed=1 $(call cov_file,$*))
 
 $(addprefix test-,$(CFG_FAULT_TESTS)): test-%: $(BUILD)/cfg/split/Vtb_cfg
-	$(BUILD)/cfg/split/Vtb_cfg +test=$* +seed=1 $(call cov_file,$*)
+	$(call unit_run,$*,$(BUILD)/cfg/run/$*.log,$(BUILD)/cfg/split/Vtb_cfg +test=$* +seed=1 $(call cov_file,$*))
 
 .PHONY: $(addprefix test-,$(CFG_TESTS) $(CFG_FAULT_TESTS))
 

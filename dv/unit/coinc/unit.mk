@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 TESTS += coinc_directed coinc_random coinc_upset
 
 COINC_DIR := dv/unit/coinc
@@ -27,22 +29,7 @@ $(COINC_SIM): $(COINC_RTL) $(COINC_CHK) $(COINC_TB) $(COINC_TB_INC)
 
 PREBUILD += $(COINC_SIM)
 
-# Run a test and judge it by its last line
-define coinc_run
-	@mkdir -p $(BUILD)/coinc/$(1) && cd $(BUILD)/coinc/$(1) && ../tb/Vtb_coinc +verilator+quiet +test=$(1) +seed=$(COINC_SEED) $(call cov_file,$(1)) > run.log 2>&1; status=$$?; \
-		grep -v '^- ' run.log; last=$$(grep -v '^- ' run.log | tail -n 1); \
-		if [ "$$last" = "PASS $(1)" ] && [ $$status -eq 0 ]; then exit 0; fi; \
-		case "$$last" in "FAIL $(1)"*) ;; *) echo "FAIL $(1): simulator ended without a verdict (exit $$status)";; esac; \
-		exit 1
-endef
-
 .PHONY: test-coinc_directed test-coinc_random test-coinc_upset
 
-test-coinc_directed: $(COINC_SIM)
-	$(call coinc_run,coinc_directed)
-
-test-coinc_random: $(COINC_SIM)
-	$(call coinc_run,coinc_random)
-
-test-coinc_upset: $(COINC_SIM)
-	$(call coinc_run,coinc_upset)
+test-coinc_directed test-coinc_random test-coinc_upset: test-%: $(COINC_SIM)
+	$(call unit_run,$*,$(BUILD)/coinc/$*/run.log,cd $(BUILD)/coinc/$* && ../tb/Vtb_coinc +verilator+quiet +test=$* +seed=$(COINC_SEED) $(call cov_file,$*))

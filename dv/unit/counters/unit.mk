@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 COUNTERS_TESTS := counters counters_upset counters_stuck
 TESTS += $(COUNTERS_TESTS)
 
@@ -21,7 +23,7 @@ $(COUNTERS_SIM): $(COUNTERS_RTL) $(COUNTERS_TB) rtl/tk_defs.vh
 		|| (tail -n 30 $(@D).build.log; echo "FAIL counters: build"; exit 1)
 
 $(addprefix test-,$(COUNTERS_TESTS)): test-%: $(COUNTERS_SIM)
-	$(COUNTERS_SIM) +test=$* +seed=3 $(call cov_file,$*)
+	$(call unit_run,$*,$(BUILD)/counters/run/$*.log,$(COUNTERS_SIM) +test=$* +seed=3 $(call cov_file,$*))
 
 .PHONY: $(addprefix test-,$(COUNTERS_TESTS))
 

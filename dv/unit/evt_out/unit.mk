@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 EVT_OUT_TESTS := evt_out evt_out_reset evt_out_stuck evt_out_small evt_out_upset
 TESTS += $(EVT_OUT_TESTS)
 
@@ -25,10 +27,10 @@ $(EVT_OUT_SIM) $(EVT_OUT_SMALL_SIM): $(EVT_OUT_RTL) $(EVT_OUT_TB) rtl/tk_defs.vh
 		|| (tail -n 30 $(@D).build.log; echo "FAIL evt_out: build"; exit 1)
 
 $(filter-out test-evt_out_small,$(addprefix test-,$(EVT_OUT_TESTS))): test-%: $(EVT_OUT_SIM)
-	$(EVT_OUT_SIM) +test=$* +seed=5 $(call cov_file,$*)
+	$(call unit_run,$*,$(BUILD)/evt_out/run/$*.log,$(EVT_OUT_SIM) +test=$* +seed=5 $(call cov_file,$*))
 
 test-evt_out_small: $(EVT_OUT_SMALL_SIM)
-	$(EVT_OUT_SMALL_SIM) +test=evt_out_small +seed=5 $(call cov_file,evt_out_small)
+	$(call unit_run,evt_out_small,$(BUILD)/evt_out/run/evt_out_small.log,$(EVT_OUT_SMALL_SIM) +test=evt_out_small +seed=5 $(call cov_file,evt_out_small))
 
 .PHONY: $(addprefix test-,$(EVT_OUT_TESTS))
 

@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 FAULT_TESTS := fault_mgr fault_mgr_random
 TESTS += $(FAULT_TESTS) upset_count
 
@@ -24,17 +26,10 @@ $(BUILD)/fault/tb/Vtb_fault: $(FAULT_RTL) $(FAULT_TB) rtl/tk_defs.vh
 		$(FAULT_RTL) $(FAULT_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL fault_mgr: build failed"; exit 1)
 
-# Run a test and judge it by its exit status and its last line
 .PHONY: $(addprefix test-,$(FAULT_TESTS))
 $(addprefix test-,$(FAULT_TESTS)): test-%: $(BUILD)/fault/tb/Vtb_fault
-	@mkdir -p $(BUILD)/fault/$*
-	@cd $(BUILD)/fault/$* && ../tb/Vtb_fault +name=$* +seed=$(FAULT_SEED_$*) +verilator+rand+reset+2 \
-		+verilator+seed+$(FAULT_SEED_$*) +verilator+quiet $(call cov_file,$*) > run.log 2>&1; status=$$?; \
-		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
-		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
-		if [ "$$last" = "PASS $*" ] && [ $$status -eq 0 ]; then exit 0; fi; \
-		case "$$last" in "FAIL $*"*) ;; *) echo "FAIL $*: simulator ended without a verdict (exit $$status)";; esac; \
-		exit 1
+	$(call unit_run,$*,$(BUILD)/fault/$*/run.log,cd $(BUILD)/fault/$* && ../tb/Vtb_fault +name=$* \
+		+seed=$(FAULT_SEED_$*) +verilator+rand+reset+2 +verilator+seed+$(FAULT_SEED_$*) +verilator+quiet $(call cov_file,$*))
 
 # Build the shared simulator once before the parallel runs
 PREBUILD += $(BUILD)/fault/tb/Vtb_fault
@@ -53,13 +48,8 @@ $(BUILD)/fault/upset_tb/Vtb_upset_count: $(UPSET_COUNT_RTL) $(UPSET_COUNT_TB) rt
 
 .PHONY: test-upset_count
 test-upset_count: $(BUILD)/fault/upset_tb/Vtb_upset_count
-	@mkdir -p $(BUILD)/fault/upset_count
-	@cd $(BUILD)/fault/upset_count && ../upset_tb/Vtb_upset_count +name=upset_count +seed=5 +verilator+rand+reset+2 \
-		+verilator+seed+5 +verilator+quiet $(call cov_file,upset_count) > run.log 2>&1; status=$$?; \
-		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
-		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
-		if [ "$$last" = "PASS upset_count" ] && [ $$status -eq 0 ]; then exit 0; fi; \
-		case "$$last" in "FAIL upset_count"*) ;; *) echo "FAIL upset_count: simulator ended without a verdict (exit $$status)";; esac; \
-		exit 1
+	$(call unit_run,upset_count,$(BUILD)/fault/upset_count/run.log,cd $(BUILD)/fault/upset_count && \
+		../upset_tb/Vtb_upset_count +name=upset_count +seed=5 +verilator+rand+reset+2 +verilator+seed+5 \
+		+verilator+quiet $(call cov_file,upset_count))
 
 PREBUILD += $(BUILD)/fault/upset_tb/Vtb_upset_count

@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 HEALTH_TESTS := health_mon health_mon_random
 TESTS += $(HEALTH_TESTS)
 
@@ -26,17 +28,10 @@ $(BUILD)/health/tb/Vtb_health: $(HEALTH_RTL) $(HEALTH_TB) rtl/tk_defs.vh
 		$(HEALTH_RTL) $(HEALTH_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL health_mon: build failed"; exit 1)
 
-# Run a test and judge it by its exit status and its last line
 .PHONY: $(addprefix test-,$(HEALTH_TESTS))
 $(addprefix test-,$(HEALTH_TESTS)): test-%: $(BUILD)/health/tb/Vtb_health
-	@mkdir -p $(BUILD)/health/$*
-	@cd $(BUILD)/health/$* && ../tb/Vtb_health +name=$* +seed=$(HEALTH_SEED_$*) +verilator+rand+reset+2 \
-		+verilator+seed+$(HEALTH_SEED_$*) +verilator+quiet $(call cov_file,$*) > run.log 2>&1; status=$$?; \
-		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
-		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
-		if [ "$$last" = "PASS $*" ] && [ $$status -eq 0 ]; then exit 0; fi; \
-		case "$$last" in "FAIL $*"*) ;; *) echo "FAIL $*: simulator ended without a verdict (exit $$status)";; esac; \
-		exit 1
+	$(call unit_run,$*,$(BUILD)/health/$*/run.log,cd $(BUILD)/health/$* && ../tb/Vtb_health +name=$* \
+		+seed=$(HEALTH_SEED_$*) +verilator+rand+reset+2 +verilator+seed+$(HEALTH_SEED_$*) +verilator+quiet $(call cov_file,$*))
 
 # Build the shared simulator once before the parallel runs
 PREBUILD += $(BUILD)/health/tb/Vtb_health

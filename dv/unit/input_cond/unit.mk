@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 TESTS += input_cond
 
 INPUT_COND_RTL := rtl/tk_input_cond.v rtl/tk_ro_filter.v rtl/tk_ab_merge.v rtl/tk_sync_2ff.v rtl/tk_tmr_reg.v
@@ -16,12 +18,7 @@ $(BUILD)/input_cond/input_cond/Vtb_input_cond: $(INPUT_COND_RTL) $(INPUT_COND_TB
 		-o ../Vtb_input_cond -j $(UNIT_JOBS) $(COV_VFLAGS) $(INPUT_COND_RTL) $(INPUT_COND_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL input_cond: build failed"; exit 1)
 
-# Run the test and judge it by its exit status and its last line
 .PHONY: test-input_cond
 test-input_cond: $(BUILD)/input_cond/input_cond/Vtb_input_cond
-	@cd $(BUILD)/input_cond/input_cond && ./Vtb_input_cond +seed=$(INPUT_COND_SEED) +verilator+quiet $(call cov_file,input_cond) > run.log 2>&1; status=$$?; \
-		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
-		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
-		if [ "$$last" = "PASS input_cond" ] && [ $$status -eq 0 ]; then exit 0; fi; \
-		case "$$last" in "FAIL input_cond"*) ;; *) echo "FAIL input_cond: simulator ended without a verdict (exit $$status)";; esac; \
-		exit 1
+	$(call unit_run,input_cond,$(BUILD)/input_cond/input_cond/run.log,cd $(BUILD)/input_cond/input_cond && ./Vtb_input_cond +seed=$(INPUT_COND_SEED) \
+		+verilator+quiet $(call cov_file,input_cond))

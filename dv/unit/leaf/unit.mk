@@ -5,6 +5,8 @@ VERILATOR ?= verilator
 IVERILOG ?= iverilog
 PYTHON ?= python3
 
+include dv/unit/run.mk
+
 # Take the synthesis command from the team's tool include when this file runs alone
 ifndef synth_json
 -include $(CURDIR)/tools/tools.mk
@@ -53,23 +55,9 @@ TESTS += $(LEAF_TESTS)
 
 .PHONY: $(addprefix test-,$(LEAF_TESTS))
 
-# Run the simulation, hold back its verdict line and print one verdict last.
-# A run without its own PASS line, or with a non-zero exit, fails.
+# Run the simulation and judge it as every unit test is judged
 define leaf_simulate
-@rm -f $(LEAF_OUT)/sim.rc
-@{ $(LEAF_RUN); echo $$? > $(LEAF_OUT)/sim.rc; } 2>&1 | tee $(LEAF_OUT)/sim.log | \
-	grep -v -E '^(PASS|FAIL) $(LEAF_NAME)(:|$$)' || true
-@rc=$$(cat $(LEAF_OUT)/sim.rc 2>/dev/null || echo none); \
-	verdict=$$(grep -E '^(PASS|FAIL) $(LEAF_NAME)(:|$$)' $(LEAF_OUT)/sim.log | tail -n 1); \
-	if [ "$$rc" = 0 ] && [ "$$verdict" = "PASS $(LEAF_NAME)" ]; then \
-		echo "PASS $(LEAF_NAME)"; \
-	elif [ -n "$$verdict" ] && [ "$$verdict" != "PASS $(LEAF_NAME)" ]; then \
-		echo "$$verdict"; exit 1; \
-	else \
-		reason=$$(grep -m 1 -E 'Assertion failed|%Error|%Fatal|ERROR|FATAL' $(LEAF_OUT)/sim.log | cut -c 1-160); \
-		echo "FAIL $(LEAF_NAME): simulator exit $$rc without a verdict: $${reason:-no message}"; \
-		exit 1; \
-	fi
+$(call unit_run,$(LEAF_NAME),$(LEAF_OUT)/sim.log,$(LEAF_RUN))
 endef
 
 define leaf_verilate

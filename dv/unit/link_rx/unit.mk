@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 TESTS += link_rx
 
 LINK_RX_RTL := rtl/tk_link_rx.v rtl/tk_crc8.v rtl/tk_tmr_reg.v
@@ -16,12 +18,7 @@ $(BUILD)/link_rx/link_rx/Vtb_link_rx: $(LINK_RX_RTL) $(LINK_RX_TB) rtl/tk_defs.v
 		-o ../Vtb_link_rx -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(LINK_RX_RTL) $(LINK_RX_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; echo "FAIL link_rx: build failed"; exit 1)
 
-# Run the test and judge it by its exit status and its last line
 .PHONY: test-link_rx
 test-link_rx: $(BUILD)/link_rx/link_rx/Vtb_link_rx
-	@cd $(BUILD)/link_rx/link_rx && ./Vtb_link_rx +seed=$(LINK_RX_SEED) +verilator+quiet $(call cov_file,link_rx) > run.log 2>&1; status=$$?; \
-		grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log; \
-		last=$$(grep -v -e '^- .*Verilog \$$finish$$' -e '^%Error: .*Verilog \$$stop$$' -e '^Aborting\.\.\.$$' run.log | tail -n 1); \
-		if [ "$$last" = "PASS link_rx" ] && [ $$status -eq 0 ]; then exit 0; fi; \
-		case "$$last" in "FAIL link_rx"*) ;; *) echo "FAIL link_rx: simulator ended without a verdict (exit $$status)";; esac; \
-		exit 1
+	$(call unit_run,link_rx,$(BUILD)/link_rx/link_rx/run.log,cd $(BUILD)/link_rx/link_rx && ./Vtb_link_rx +seed=$(LINK_RX_SEED) \
+		+verilator+quiet $(call cov_file,link_rx))

@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 NEURAL_TESTS := neural
 TESTS += $(NEURAL_TESTS)
 
@@ -22,15 +24,8 @@ $(BUILD)/neural/neural/Vtb_neural: $(NEURAL_RTL) $(NEURAL_TB) rtl/tk_defs.vh
 		$(NEURAL_RTL) $(NEURAL_TB) > $(@D).build.log 2>&1 \
 		|| (tail -n 30 $(@D).build.log; echo "FAIL neural: build"; exit 1)
 
-# Judge the run by its exit status and its verdict line, because $$finish(1) exits with 0
 test-neural: $(BUILD)/neural/neural/Vtb_neural
-	@rm -f $(BUILD)/neural/neural.rc
-	@{ $(BUILD)/neural/neural/Vtb_neural +seed=$(NEURAL_SEED) $(call cov_file,neural); \
-		echo $$? > $(BUILD)/neural/neural.rc; } 2>&1 | tee $(BUILD)/neural/neural.run.log
-	@status=$$(cat $(BUILD)/neural/neural.rc); \
-		last=$$(grep -E '^(PASS|FAIL) neural' $(BUILD)/neural/neural.run.log | tail -n 1); \
-		if [ "$$last" = "PASS neural" ] && [ "$$status" = 0 ]; then exit 0; fi; \
-		[ -n "$$last" ] || echo "FAIL neural: simulator ended without a verdict (exit $$status)"; \
-		exit 1
+	$(call unit_run,neural,$(BUILD)/neural/neural.run.log,$(BUILD)/neural/neural/Vtb_neural +seed=$(NEURAL_SEED) \
+		$(call cov_file,neural))
 
 .PHONY: test-neural

@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 NEURON_CORE_TESTS := neuron_core
 TESTS += $(NEURON_CORE_TESTS)
 
@@ -21,6 +23,7 @@ $(BUILD)/neural/neuron_core/Vtb_neuron_core: $(NEURON_CORE_RTL) $(NEURON_CORE_TB
 		|| (tail -n 30 $(@D).build.log; echo "FAIL neuron_core: build"; exit 1)
 
 test-neuron_core: $(BUILD)/neural/neuron_core/Vtb_neuron_core
-	$(BUILD)/neural/neuron_core/Vtb_neuron_core +seed=$(NEURON_CORE_SEED) $(call cov_file,neuron_core)
+	$(call unit_run,neuron_core,$(BUILD)/neural/neuron_core.run.log,$(BUILD)/neural/neuron_core/Vtb_neuron_core \
+		+seed=$(NEURON_CORE_SEED) $(call cov_file,neuron_core))
 
 .PHONY: test-neuron_core

@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 TRIGGER_TESTS := trigger_latency trigger_upset trigger_random trigger_flight_ecc trigger_stuck \
 	trigger_local_reset trigger_stage_upset
 TESTS += $(TRIGGER_TESTS)
@@ -25,7 +27,7 @@ $(TRIGGER_SIM): $(TRIGGER_RTL) $(TRIGGER_TB) rtl/tk_defs.vh
 		|| (mkdir -p $(@D); tail -n 30 $(@D).build.log; echo "FAIL trigger: build"; exit 1)
 
 $(addprefix test-,$(TRIGGER_TESTS)): test-%: $(TRIGGER_SIM)
-	$(TRIGGER_SIM) +test=$* +seed=1 $(call cov_file,$*)
+	$(call unit_run,$*,$(BUILD)/trigger/run/$*.log,$(TRIGGER_SIM) +test=$* +seed=1 $(call cov_file,$*))
 
 .PHONY: $(addprefix test-,$(TRIGGER_TESTS))
 
