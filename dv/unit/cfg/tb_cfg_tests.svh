@@ -512,6 +512,7 @@ task automatic test_commit();
 
   $display("[%0d] host commit and mask update in one cycle", cycle);
   wr(`TK_REG_HM_HOT_ON, 32'd2000);
+  wr(`TK_REG_HM_HOT_OFF, 32'd1500);
   host_commit(0, 0, 1);
 
   $display("[%0d] mask update alone", cycle);
@@ -890,6 +891,7 @@ endtask
 task automatic test_upset();
   int corrected = 0;
   bit [31:0] v, scrubbed;
+  bit flipped[int];
   do_reset();
   rd_check(`TK_REG_ID, `TK_ID_VALUE);
   write_random_config(100);
@@ -905,9 +907,12 @@ task automatic test_upset();
   $display("[%0d] upsets during commits and shadow upsets", cycle);
   for (int n = 0; n < 3; n++) begin
     write_random_config(30);
+    // Flip each shadow word once at most, because a second flip before the scrubber has
+    // corrected the first makes the word uncorrectable, which is beyond a single upset.
     for (int k = 0; k < 4; k++) begin
       int i;
-      do i = below(WORDS); while (model_mask(i) == 0);
+      do i = below(WORDS); while (model_mask(i) == 0 || flipped.exists(i));
+      flipped[i] = 1;
       `TB_RAM[i] = `TB_RAM[i] ^ (64'd1 << below(39));
       corrected++;
     end
