@@ -43,9 +43,7 @@ Verification
 - The model refuses a setup commit of HM_WINDOW that can take effect after the sweep counter has passed the new window, because the phase of the rate windows then depends on the cycle of the flush, which the model does not track. The upset cases commit the health words first for this reason.
 - The trigger takes a head word that reaches the head register already past its due cycle out one cycle after it arrives. This cannot happen while the time base and the queue follow their proved invariants, and no test reaches it.
 - ``counters_stuck`` with ``+seed=6`` (its simulator run by hand, because ``make test-counters_stuck`` fixes seed 3) draws 28 random local resets, under the floor of 30 that the test asks for, and fails although every model comparison passes. The number of resets depends on the draw, and over seeds 1 to 10 it ranges from 28 to 55.
-- ``cfg_commit`` with ``+seed=2`` (its simulator run by hand, because ``make test-cfg_commit`` fixes seed 1) has its first commit refused at word 0xD (HM_DEAD_OFF) and ends at its watchdog. The cause is thought to be the random configuration, which legalizes each word on its own, so a draw that writes HM_DEAD_ON and leaves HM_DEAD_OFF at its reset value breaks the rule between the two words, and the design refuses the commit as the specification asks. HM_HOT_OFF and TIME_TOLERANCE could fail the same way.
-- A sweep of seeds 1 to 10 over the unit tests that take ``+seed`` (run by hand, not in ``make test``, and stopped before it ended for some cfg, coinc and health tests) found more failures that are thought to be in the stimulus, not in the design. ``trigger_upset`` fails with seeds 4 and 8, where two of its upsets land in one in-flight entry, first in its queue slot and then in the head register that holds it, which is beyond the single-upset bar (traced for seed 4 only). ``trigger_random`` fails with seeds 4, 5, 6, 7, 8 and 10, because no storm phase at W = 1 is drawn, so its check for decisions two cycles apart has nothing to count. ``cfg_commit`` with seed 3 and ``cfg_upset``, ``cfg_flop_upset`` and ``cfg_copy_upset`` with seed 2 are refused at word 0xD, as ``cfg_commit`` is with seed 2.
-- A unit simulator that ends a failure with ``$finish`` exits with 0, as the ``cfg`` testbench does at its watchdog, so ``make test-NAME`` run alone can report such a failure as a pass. ``make test`` judges every test by its PASS or FAIL line and is not misled.
+- A sweep of seeds 1 to 10 over the unit tests that take ``+seed`` (run by hand, not in ``make test``, and stopped before it ended for some cfg, coinc and health tests) found more failures that are thought to be in the stimulus, not in the design. ``trigger_upset`` fails with seeds 4 and 8, where two of its upsets land in one in-flight entry, first in its queue slot and then in the head register that holds it, which is beyond the single-upset bar (traced for seed 4 only). ``trigger_random`` fails with seeds 4, 5, 6, 7, 8 and 10, because no storm phase at W = 1 is drawn, so its check for decisions two cycles apart has nothing to count.
 - The HM_STATUS reads of the upset cases may wait up to 1,024 cycles, a bound the testbench chose because the specification gives none.
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
 - The model refuses a hit in the tick where a spike encoder reset's settle time ends and a window that closes during a trigger reset, because the specification leaves both open. It takes HM_WINDOW and the health thresholds from the cycle after the flush, and ``busy_i`` covers the mask updates after the safe load of ``tb_safe_mode`` for that reason.
