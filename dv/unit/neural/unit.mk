@@ -3,6 +3,8 @@
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/unit/run.mk
+
 NEURAL_TESTS := neural
 TESTS += $(NEURAL_TESTS)
 
@@ -22,16 +24,9 @@ $(BUILD)/neural/neural/Vtb_neural: $(NEURAL_RTL) $(NEURAL_TB) rtl/tk_defs.vh
 		$(NEURAL_RTL) $(NEURAL_TB) > $(@D).build.log 2>&1 \
 		|| (tail -n 30 $(@D).build.log; echo "FAIL neural: build"; exit 1)
 
-# Judge the run by its exit status and its verdict line, because $$finish(1) exits with 0
 test-neural: $(BUILD)/neural/neural/Vtb_neural
-	@rm -f $(BUILD)/neural/neural.rc
-	@{ $(BUILD)/neural/neural/Vtb_neural +seed=$(NEURAL_SEED) $(call cov_file,neural); \
-		echo $$? > $(BUILD)/neural/neural.rc; } 2>&1 | tee $(BUILD)/neural/neural.run.log
-	@status=$$(cat $(BUILD)/neural/neural.rc); \
-		last=$$(grep -E '^(PASS|FAIL) neural' $(BUILD)/neural/neural.run.log | tail -n 1); \
-		if [ "$$last" = "PASS neural" ] && [ "$$status" = 0 ]; then exit 0; fi; \
-		[ -n "$$last" ] || echo "FAIL neural: simulator ended without a verdict (exit $$status)"; \
-		exit 1
+	$(call unit_run,neural,$(BUILD)/neural/neural.run.log,$(BUILD)/neural/neural/Vtb_neural +seed=$(NEURAL_SEED) \
+		$(call cov_file,neural))
 
 .PHONY: test-neural
 
@@ -50,14 +45,7 @@ $(BUILD)/neural/spike_pend/Vtb_spike_pend: $(SPIKE_PEND_RTL) $(SPIKE_PEND_TB) rt
 		> $(@D).build.log 2>&1 || (tail -n 30 $(@D).build.log; echo "FAIL spike_pend_upset: build"; exit 1)
 
 test-spike_pend_upset: $(BUILD)/neural/spike_pend/Vtb_spike_pend
-	@rm -f $(BUILD)/neural/spike_pend_upset.rc
-	@{ $(BUILD)/neural/spike_pend/Vtb_spike_pend $(call cov_file,spike_pend_upset); \
-		echo $$? > $(BUILD)/neural/spike_pend_upset.rc; } 2>&1 | tee $(BUILD)/neural/spike_pend_upset.run.log
-	@status=$$(cat $(BUILD)/neural/spike_pend_upset.rc); \
-		last=$$(grep -E '^(PASS|FAIL) spike_pend_upset' $(BUILD)/neural/spike_pend_upset.run.log | tail -n 1); \
-		if [ "$$last" = "PASS spike_pend_upset" ] && [ "$$status" = 0 ]; then exit 0; fi; \
-		[ -n "$$last" ] || echo "FAIL spike_pend_upset: simulator ended without a verdict (exit $$status)"; \
-		exit 1
+	$(call unit_run,spike_pend_upset,$(BUILD)/neural/spike_pend_upset.run.log,$(BUILD)/neural/spike_pend/Vtb_spike_pend $(call cov_file,spike_pend_upset))
 
 .PHONY: test-spike_pend_upset
 
@@ -78,14 +66,7 @@ $(BUILD)/neural/out_pair/Vtb_neuron_out_pair: $(OUT_PAIR_RTL) $(OUT_PAIR_TB) rtl
 		|| (tail -n 30 $(@D).build.log; echo "FAIL neuron_out_pair_upset: build"; exit 1)
 
 test-neuron_out_pair_upset: $(BUILD)/neural/out_pair/Vtb_neuron_out_pair
-	@rm -f $(BUILD)/neural/neuron_out_pair_upset.rc
-	@{ $(BUILD)/neural/out_pair/Vtb_neuron_out_pair $(call cov_file,neuron_out_pair_upset); \
-		echo $$? > $(BUILD)/neural/neuron_out_pair_upset.rc; } 2>&1 | tee $(BUILD)/neural/neuron_out_pair_upset.run.log
-	@status=$$(cat $(BUILD)/neural/neuron_out_pair_upset.rc); \
-		last=$$(grep -E '^(PASS|FAIL) neuron_out_pair_upset' $(BUILD)/neural/neuron_out_pair_upset.run.log | tail -n 1); \
-		if [ "$$last" = "PASS neuron_out_pair_upset" ] && [ "$$status" = 0 ]; then exit 0; fi; \
-		[ -n "$$last" ] || echo "FAIL neuron_out_pair_upset: simulator ended without a verdict (exit $$status)"; \
-		exit 1
+	$(call unit_run,neuron_out_pair_upset,$(BUILD)/neural/neuron_out_pair_upset.run.log,$(BUILD)/neural/out_pair/Vtb_neuron_out_pair $(call cov_file,neuron_out_pair_upset))
 
 .PHONY: test-neuron_out_pair_upset
 
@@ -104,13 +85,6 @@ $(BUILD)/neural/out_scrub/Vtb_neuron_out_scrub: $(OUT_PAIR_RTL) $(OUT_SCRUB_TB) 
 		|| (tail -n 30 $(@D).build.log; echo "FAIL neuron_out_scrub_count: build"; exit 1)
 
 test-neuron_out_scrub_count: $(BUILD)/neural/out_scrub/Vtb_neuron_out_scrub
-	@rm -f $(BUILD)/neural/neuron_out_scrub_count.rc
-	@{ $(BUILD)/neural/out_scrub/Vtb_neuron_out_scrub $(call cov_file,neuron_out_scrub_count); \
-		echo $$? > $(BUILD)/neural/neuron_out_scrub_count.rc; } 2>&1 | tee $(BUILD)/neural/neuron_out_scrub_count.run.log
-	@status=$$(cat $(BUILD)/neural/neuron_out_scrub_count.rc); \
-		last=$$(grep -E '^(PASS|FAIL) neuron_out_scrub_count' $(BUILD)/neural/neuron_out_scrub_count.run.log | tail -n 1); \
-		if [ "$$last" = "PASS neuron_out_scrub_count" ] && [ "$$status" = 0 ]; then exit 0; fi; \
-		[ -n "$$last" ] || echo "FAIL neuron_out_scrub_count: simulator ended without a verdict (exit $$status)"; \
-		exit 1
+	$(call unit_run,neuron_out_scrub_count,$(BUILD)/neural/neuron_out_scrub_count.run.log,$(BUILD)/neural/out_scrub/Vtb_neuron_out_scrub $(call cov_file,neuron_out_scrub_count))
 
 .PHONY: test-neuron_out_scrub_count
