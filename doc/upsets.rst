@@ -126,11 +126,6 @@ Unprotected flops
      - The spikes of one tick change
      - 16 cycles (one tick)
      - Yes
-   * - SPIKE
-     - Pending counts
-     - One false or lost spike
-     - 48 cycles
-     - Yes
    * - L1, L2
      - Spike latches, gated weights, decoded rows and spike outputs
      - The spikes or input sum of one tick change
@@ -193,6 +188,8 @@ Unit    Group                                        Triplets
 HEALTH  Write enable and write address of the rate   ``u_health_mon.u_rate.u_rate_ram.g_macro.u_write``
         memory wrapper                               (bit 8 the enable, bits 7:0 the address)
 HEALTH  Bypass flag of the rate memory wrapper       ``u_health_mon.u_rate.u_rate_ram.g_macro.u_bypass``
+SPIKE   Pending counts of the 256 inputs             ``u_spike_enc.u_pend`` (bits 2i + 1 and 2i the
+                                                     count of input i)
 SPIKE   Drop count pipeline that feeds               ``u_spike_enc.u_drop`` (drop flags),
         SPIKE_OVERFLOW                               ``u_spike_enc.u_drop_groups`` (sums of 16 flags),
                                                      ``u_spike_enc.u_drop_count`` (the count of the cycle)
@@ -206,6 +203,14 @@ register, and the vote of the bypass flag settles well ahead of the macro's
 clock-to-output time. A write that is lost or misplaced by upsets in two copies of one triplet
 is outside the bar. The record's stored readout index and sweep parity then
 still mark the record uncorrectable or stale at its next visit.
+
+A pending count moves by two when its high bit flips, which acts as two false
+spikes on an idle input, or as two hits that a saturated input under a storm
+takes without dropping them, so SPIKE_OVERFLOW would stay two low. The 512
+count bits are therefore a triplet, which adds 1,024 flops to the encoder. The
+vote puts one gate ahead of the count adder, and the counts still load in every
+cycle. Upsets of one bit in two copies of a count within one cycle move the count by
+one or two, as one upset of a plain count would.
 
 The drop count keeps its three stages, so SPIKE_OVERFLOW counts each cycle's
 drops three cycles later, as before. Triplets were chosen over a coded word

@@ -93,9 +93,11 @@ module tk_spike_enc #(
   wire [N_SPK-1:0] hit = spike_in_i & ~prev_reg;
   wire quiet = hold_i || flush_i || local_rst_i || settle_i;
 
-  // Pending counts, one spike per tick and at most three waiting
-  reg [PW*N_SPK-1:0] pend_reg;
+  // Pending counts, one spike per tick and at most three waiting. The counts are a triplet,
+  // because a flip of a high bit would act as two spikes or two drops.
+  wire [PW*N_SPK-1:0] pend_reg;
   reg [PW*N_SPK-1:0] pend_next;
+  wire pend_mismatch;
   reg [N_SPK-1:0] spike_now;
   reg [N_SPK-1:0] drop_now;
   reg [PW:0] level;
@@ -117,13 +119,16 @@ module tk_spike_enc #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pend_reg <= {PW * N_SPK{1'b0}};
-    end else begin
-      pend_reg <= pend_next;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(PW * N_SPK)
+  ) u_pend (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (pend_next),
+      .q_o       (pend_reg),
+      .mismatch_o(pend_mismatch)
+  );
 
   // Tick flags, triplicated, because an upset would flag a good tick
   wire any_drop = |drop_now;
@@ -271,8 +276,8 @@ module tk_spike_enc #(
 
   // Gather the triplet mismatches. The gathering register is a triplet
   // too, so an upset in it is counted once like any other.
-  wire any_mismatch = phase_mismatch || last_mismatch || run_mismatch || output_mismatch ||
-      drop_mismatch || group_mismatch || count_mismatch;
+  wire any_mismatch = phase_mismatch || last_mismatch || pend_mismatch || run_mismatch ||
+      output_mismatch || drop_mismatch || group_mismatch || count_mismatch;
   wire tmr_mismatch_reg;
   wire own_mismatch;
 

@@ -11,10 +11,10 @@ module tb_spike_pend;
   localparam QUIET_CH = 37;
   localparam STORM_CH = 5;
 
-  // The bar for a plain pass-through flop: one upset acts as at most one false or lost spike
-  // or hit, and leaves the drop count (SPIKE_OVERFLOW) off by at most one
-  localparam MAX_SPIKE_DIFF = 1;
-  localparam MAX_DROP_DIFF = 1;
+  // The pending counts are a triplet, so one upset in a copy changes no spike and no drop, and
+  // raises the mismatch flag for exactly one cycle
+  localparam MAX_SPIKE_DIFF = 0;
+  localparam MAX_DROP_DIFF = 0;
 
   // Ticks that the pending counts can act for (three waiting spikes) and a margin
   localparam WATCH_TICKS = 6;
@@ -56,6 +56,7 @@ module tb_spike_pend;
 
   int errors = 0;
   int cyc = 0;
+  int mismatch_cycles = 0;
   bit running = 1'b0;
   bit storm = 1'b0;
 
@@ -130,6 +131,7 @@ module tb_spike_pend;
   always @(posedge clk) begin
     if (running) begin
       dut_drops <= dut_drops + longint'(drop_count);
+      mismatch_cycles <= mismatch_cycles + int'(tmr_mismatch);
       cyc <= cyc + 1;
     end
   end
@@ -155,19 +157,25 @@ module tb_spike_pend;
     ref_drops_at.delete();
     ref_drops = 0;
     dut_drops = 0;
+    mismatch_cycles = 0;
     cyc = 0;
     @(negedge clk);
     rst_n   = 1'b1;
     running = 1'b1;
   endtask
 
-  // Flip one bit of the pending count of a channel, in the current cycle
-  task automatic flip_pending(int channel, int bit_index);
-    u_spike_enc.pend_reg[2*channel+bit_index] = ~u_spike_enc.pend_reg[2*channel+bit_index];
+  // Flip one bit of one copy of the pending count of a channel, in the current cycle
+  task automatic flip_pending(int channel, int bit_index, int copy);
+    int index = 2 * channel + bit_index;
+    case (copy)
+      0: u_spike_enc.u_pend.copy0_reg[index] = ~u_spike_enc.u_pend.copy0_reg[index];
+      1: u_spike_enc.u_pend.copy1_reg[index] = ~u_spike_enc.u_pend.copy1_reg[index];
+      default: u_spike_enc.u_pend.copy2_reg[index] = ~u_spike_enc.u_pend.copy2_reg[index];
+    endcase
   endtask
 
   // Run a window after the upset and compare spikes and drops with the reference
-  task automatic judge(string label, int channel);
+  task automatic judge(string label, int channel, int upsets);
     int spike_diff;
     longint drop_diff;
     repeat (WATCH_TICKS * TICK) next_cycle();
@@ -192,6 +200,10 @@ module tb_spike_pend;
            MAX_DROP_DIFF
            ));
     end
+    if (mismatch_cycles != upsets) begin
+      fail($sformatf(
+           "%s: mismatch flag high in %0d cycles, expected %0d", label, mismatch_cycles, upsets));
+    end
     for (int i = 0; i < N_SPK; i++) begin
       if (i != channel && spikes_dut[i] != spikes_ref[i]) begin
         fail($sformatf(
@@ -211,7 +223,7 @@ module tb_spike_pend;
   endtask
 
   // Upset one bit of an idle channel's count, then of a storming channel's saturated count
-  task automatic run_case(string label, bit with_storm, int channel, int bit_index);
+  task automatic run_case(string label, bit with_storm, int channel, int bit_index, int copy);
     restart(with_storm);
     repeat (4 * TICK) next_cycle();
     to_mid_tick();
@@ -223,10 +235,11 @@ module tb_spike_pend;
       fail($sformatf("%s: idle count is %0d, not empty", label, u_spike_enc.pend_reg[2*channel+:2]
            ));
     end
-    $display("spike_pend_upset: %s: flip bit %0d of the pending count of channel %0d at cycle %0d",
-             label, bit_index, channel, cyc);
-    flip_pending(channel, bit_index);
-    judge(label, channel);
+    $display(
+        "spike_pend_upset: %s: flip bit %0d of copy %0d of the pending count of channel %0d at cycle %0d",
+        label, bit_index, copy, channel, cyc);
+    flip_pending(channel, bit_index, copy);
+    judge(label, channel, 1);
   endtask
 
   initial begin
@@ -236,19 +249,19 @@ module tb_spike_pend;
     restart(1'b0);
     repeat (8 * TICK) next_cycle();
     to_mid_tick();
-    judge("idle, no upset", QUIET_CH);
+    judge("idle, no upset", QUIET_CH, 0);
     restart(1'b1);
     repeat (8 * TICK) next_cycle();
     to_mid_tick();
-    judge("storm, no upset", STORM_CH);
+    judge("storm, no upset", STORM_CH, 0);
 
     // Low bit of the count, one spike or one hit
-    run_case("idle, bit 0", 1'b0, QUIET_CH, 0);
-    run_case("storm, bit 0", 1'b1, STORM_CH, 0);
+    run_case("idle, bit 0", 1'b0, QUIET_CH, 0, 0);
+    run_case("storm, bit 0", 1'b1, STORM_CH, 0, 1);
 
     // High bit of the count, two spikes or two hits
-    run_case("idle, bit 1", 1'b0, QUIET_CH, 1);
-    run_case("storm, bit 1", 1'b1, STORM_CH, 1);
+    run_case("idle, bit 1", 1'b0, QUIET_CH, 1, 2);
+    run_case("storm, bit 1", 1'b1, STORM_CH, 1, 0);
 
     if (errors == 0) begin
       $display("PASS spike_pend_upset");
