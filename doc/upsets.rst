@@ -127,7 +127,7 @@ Unprotected flops
      - 16 cycles (one tick)
      - Yes
    * - L1, L2
-     - Spike latches, gated weights, decoded rows and spike outputs
+     - Spike latches, gated weights of layer 1, decoded rows and spike outputs
      - The spikes or input sum of one tick change
      - 16 cycles (one tick)
      - Yes
@@ -307,16 +307,22 @@ The registers that compute the next membrane are triplets as well, because
 an upset in any of them in the cycles that feed an update would be written
 into the voted membrane or count, where the part of the error below 2^k never
 leaks away. They are the leak shift copy, the shifted membrane, the leak term
-and the sum of each neuron, its tick accumulator, and the copies of the reset
-value and refractory count of each core and output neuron. The sum loads at
-calc and refreshes from its vote otherwise. The others load in every cycle,
-so a flipped copy is replaced at the next clock edge. Each upset is counted
-once in UPSET_COUNT of its layer. These triplets add 20,320 flops: 132 for
-each layer-1 neuron, 40 for each layer-1 core and 174 for each output neuron.
-Each puts one vote ahead of the logic it feeds (the shifter select, the
-subtract, the tick adder, the clamp and threshold compare, and the membrane
-and count selects), and the accumulator's vote sits inside its accumulate
-loop. The threshold copy stays a plain flop, because its upset changes only
+and the sum of each neuron, its tick accumulator, the pair sums of the gated
+weights of each output neuron, and the copies of the reset value and
+refractory count of each core and output neuron. The sum loads at calc and
+refreshes from its vote otherwise. The others load in every cycle, so a
+flipped copy is replaced at the next clock edge. Each upset is counted once in
+UPSET_COUNT of its layer. These triplets add 21,216 flops: 132 for each
+layer-1 neuron, 40 for each layer-1 core and 230 for each output neuron. Each
+puts one vote ahead of the logic it feeds (the shifter select, the subtract,
+the row adders, the tick adder, the clamp and threshold compare, and the
+membrane and count selects), and the accumulator's vote sits inside its
+accumulate loop.
+
+A layer-2 pair sum adds two gated 6-bit weights into 7 bits, so a flip of its
+top bit would move the tick input by 64, twice what one false or lost layer-1
+spike can. Layer 1 registers its gated weights one by one, and a flip there
+moves the input by at most 32, so those registers stay plain. The threshold copy stays a plain flop, because its upset changes only
 one spike decision.
 
 ================================================================  ==============================================
@@ -334,6 +340,8 @@ Instance                                                          Contents
 ``u_neuron_l2.g_out[n].u_out.u_update.u_shifted``                 As in layer 1
 ``u_neuron_l2.g_out[n].u_out.u_update.u_leaked``                  As in layer 1
 ``u_neuron_l2.g_out[n].u_out.u_update.u_sum``                     As in layer 1
+``u_neuron_l2.g_out[n].u_out.u_pair``                             Gated weights added in pairs, four sums of
+                                                                  7 bits, read by the row adders
 ``u_neuron_l2.g_out[n].u_out.u_acc``                              Tick input sum, 13 bits, read at calc
 ``u_neuron_l2.g_out[n].u_out.u_reset_value``                      As in layer 1
 ``u_neuron_l2.g_out[n].u_out.u_refractory_value``                 As in layer 1

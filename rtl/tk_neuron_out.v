@@ -112,31 +112,37 @@ module tk_neuron_out #(
   endgenerate
 
   // Gate the weights and add them in pairs before the register, which takes one adder level
-  // off the accumulate path. N_NPC must be even.
+  // off the accumulate path. N_NPC must be even. The pair sums are a triplet, because a flip of
+  // the top bit of a sum would move the tick input by twice the largest weight.
   localparam N_PAIRS = N_NPC / 2;
   localparam PAIR_W = WW + 1;
 
   reg [N_NPC*WW-1:0] gated;
-  reg [N_PAIRS*PAIR_W-1:0] pair_reg;
+  reg [N_PAIRS*PAIR_W-1:0] pair_next;
+  wire [N_PAIRS*PAIR_W-1:0] pair_reg;
+  wire pair_mismatch;
   integer i;
 
   always @* begin
     for (i = 0; i < N_NPC; i = i + 1) begin
       gated[i*WW+:WW] = (active && core_spikes[i]) ? bank_data[`TK_SRC_W+WW*i+:WW] : {WW{1'b0}};
     end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pair_reg <= {N_PAIRS * PAIR_W{1'b0}};
-    end else begin
-      for (i = 0; i < N_PAIRS; i = i + 1) begin
-        pair_reg[i*PAIR_W+:PAIR_W] <=
-            {gated[2*i*WW+WW-1], gated[2*i*WW+:WW]} +
-            {gated[(2*i+1)*WW+WW-1], gated[(2*i+1)*WW+:WW]};
-      end
+    for (i = 0; i < N_PAIRS; i = i + 1) begin
+      pair_next[i*PAIR_W+:PAIR_W] = {gated[2*i*WW+WW-1], gated[2*i*WW+:WW]} +
+          {gated[(2*i+1)*WW+WW-1], gated[(2*i+1)*WW+:WW]};
     end
   end
+
+  tk_tmr_reg #(
+      .WIDTH(N_PAIRS * PAIR_W)
+  ) u_pair (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (pair_next),
+      .q_o       (pair_reg),
+      .mismatch_o(pair_mismatch)
+  );
 
   // Sum the row and accumulate
   reg [ROW_SUM_W-1:0] row_node[0:2*N_PAIRS-2];
@@ -145,8 +151,9 @@ module tk_neuron_out #(
   // Add as a balanced tree, leaves at N_PAIRS - 1 and up
   always @* begin
     for (i = 0; i < N_PAIRS; i = i + 1) begin
-      row_node[N_PAIRS-1+i] = {{(ROW_SUM_W - PAIR_W) {pair_reg[i*PAIR_W+PAIR_W-1]}},
-                               pair_reg[i*PAIR_W+:PAIR_W]};
+      row_node[N_PAIRS-1+i] = {
+        {(ROW_SUM_W - PAIR_W) {pair_reg[i*PAIR_W+PAIR_W-1]}}, pair_reg[i*PAIR_W+:PAIR_W]
+      };
     end
     for (i = N_PAIRS - 2; i >= 0; i = i - 1) begin
       row_node[i] = row_node[2*i+1] + row_node[2*i+2];
@@ -232,7 +239,7 @@ module tk_neuron_out #(
   assign rd_single_o = bank_single;
   assign rd_double_o = bank_double;
   assign uncorr_o = bank_double && row_used;
-  assign mismatch_o = phase_mismatch || bank_mismatch || update_mismatch || acc_mismatch
-      || reset_value_mismatch || refractory_value_mismatch;
+  assign mismatch_o = phase_mismatch || bank_mismatch || update_mismatch || pair_mismatch
+      || acc_mismatch || reset_value_mismatch || refractory_value_mismatch;
 
 endmodule

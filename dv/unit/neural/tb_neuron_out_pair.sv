@@ -13,9 +13,9 @@ module tb_neuron_out_pair;
   localparam PAIR_W = `TK_WEIGHT_W + 1;
   localparam PHASE_UPDATE = 9;
 
-  // One false or lost layer-1 spike changes the tick input of an output neuron by one 6-bit
-  // weight, so by at most 32. The upset table bounds a plain flop of this path by that.
-  localparam MAX_INPUT_DIFF = 32;
+  // The pair sums are a triplet, so one upset in a copy leaves the tick input unchanged and
+  // raises the mismatch flag for exactly one cycle
+  localparam MAX_INPUT_DIFF = 0;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -72,6 +72,11 @@ module tb_neuron_out_pair;
   end
 
   int errors = 0;
+  int mismatch_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) mismatch_cycles <= mismatch_cycles + int'(mismatch);
+  end
 
   task automatic fail(string msg);
     errors++;
@@ -87,16 +92,26 @@ module tb_neuron_out_pair;
     do @(negedge clk); while (int'(u_out.phase) != p);
   endtask
 
-  // Flip one bit of one pair sum in the middle of a tick, then read the membrane after the update.
-  // Every weight is zero and no spike comes, so the upset-free membrane stays 0.
-  task automatic run_case(int pair, int bit_index);
+  // Flip one bit of one copy of a pair sum in the middle of a tick, then read the membrane after
+  // the update. Every weight is zero and no spike comes, so the upset-free membrane stays 0.
+  task automatic run_case(int pair, int bit_index, int copy);
     int diff;
+    int index = pair * PAIR_W + bit_index;
     to_phase(12);
     if (membrane() != 0)
       fail($sformatf("membrane is %0d before the upset, expected 0", membrane()));
-    $display("neuron_out_pair_upset: flip bit %0d of pair %0d at phase 12", bit_index, pair);
-    u_out.pair_reg[pair*PAIR_W+bit_index] = ~u_out.pair_reg[pair*PAIR_W+bit_index];
+    if (mismatch_cycles != 0)
+      fail($sformatf("mismatch flag high in %0d cycles before the upset", mismatch_cycles));
+    $display("neuron_out_pair_upset: flip bit %0d of copy %0d of pair %0d at phase 12", bit_index,
+             copy, pair);
+    case (copy)
+      0: u_out.u_pair.copy0_reg[index] = ~u_out.u_pair.copy0_reg[index];
+      1: u_out.u_pair.copy1_reg[index] = ~u_out.u_pair.copy1_reg[index];
+      default: u_out.u_pair.copy2_reg[index] = ~u_out.u_pair.copy2_reg[index];
+    endcase
     to_phase(PHASE_UPDATE + 1);
+    if (mismatch_cycles != 1)
+      fail($sformatf("mismatch flag high in %0d cycles after the upset, not 1", mismatch_cycles));
     diff = membrane();
     $display("neuron_out_pair_upset: membrane after the update %0d, upset-free 0", diff);
     if (diff > MAX_INPUT_DIFF || diff < -MAX_INPUT_DIFF) begin
@@ -114,7 +129,8 @@ module tb_neuron_out_pair;
   // Reset and write the zero rows
   task automatic restart();
     rst_n = 1'b0;
-    init  = 1'b0;
+    init = 1'b0;
+    mismatch_cycles = 0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -130,9 +146,11 @@ module tb_neuron_out_pair;
 
     // A flip within one weight's range, then the sign bit of the pair sum
     restart();
-    run_case(0, 5);
+    run_case(0, 5, 0);
     restart();
-    run_case(1, 6);
+    run_case(1, 6, 1);
+    restart();
+    run_case(3, 6, 2);
 
     if (errors == 0) begin
       $display("PASS neuron_out_pair_upset");
