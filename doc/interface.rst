@@ -1199,7 +1199,7 @@ Offset   Name              Acc   Content
 0x0134   CLASS_POLICY      RO    POLICY_VETO decisions
 0x0138   SPIKE_OVERFLOW    RO    Dropped spike hits
 0x013C   PPS_STATUS        RO    [15:0] early pulses, [31:16] phase steps
-0x0140   TMR_MISMATCH      RO    Cycles in which a counter triplet disagreed, counted one cycle later
+0x0140   TMR_MISMATCH      RO    Cycles in which a triplet of COUNT disagreed, counted one cycle later
 0x0200   ENG_FIRED[e]      RO    0x0200 + 4e: decisions in which engine e fired
 0x0240   ENG_PASSED[e]     RO    0x0240 + 4e: decisions in which engine e passed
 0x0280   PRESC_COUNT[e]    RO    0x0280 + 4e: [15:0] prescale count of engine e

@@ -218,9 +218,10 @@ because every stage is a sum that a code would have to be computed around at
 each adder. Upsets in two copies of one stage in one cycle leave SPIKE_OVERFLOW
 wrong by at most the drops of that cycle.
 
-The flag counted in TMR_MISMATCH counts its own disagreement as that of any
-other counter triplet, so an upset of one copy adds one to both TMR_MISMATCH
-and UPSET_COUNT of COUNT, and a real disagreement in the same or the next
+The flag counted in TMR_MISMATCH takes the disagreement of every triplet of
+the counters unit, the heartbeat included, and counts its own disagreement as
+that of any other counter triplet. An upset of one copy of any of them
+therefore adds one to both TMR_MISMATCH and UPSET_COUNT of COUNT, and a real disagreement in the same or the next
 cycle is still counted. Upsets in two copies in one cycle can add or lose one
 count of TMR_MISMATCH.
 

@@ -251,6 +251,7 @@ module tk_counters #(
   // counts once in TMR_MISMATCH as in UPSET_COUNT, and never hides a real disagreement.
   wire mismatch_seen_reg;
   wire seen_mismatch;
+  wire beat_mismatch;
 
   tk_tmr_reg #(
       .WIDTH(1)
@@ -258,7 +259,7 @@ module tk_counters #(
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       ((|mismatch) || seen_mismatch),
+      .d_i       ((|mismatch) || beat_mismatch || seen_mismatch),
       .q_o       (mismatch_seen_reg),
       .mismatch_o(seen_mismatch)
   );
@@ -338,8 +339,6 @@ module tk_counters #(
 
   // Beat while the time tag steps and its PPS control is legal. A missing or
   // early PPS is legal, so the unit beats every cycle.
-  wire beat_mismatch;
-
   tk_tmr_reg #(
       .WIDTH(1)
   ) u_beat (
