@@ -128,13 +128,13 @@ Unprotected flops
      - Yes
    * - L1, L2
      - Spike latches, gated weights of layer 1, decoded rows and spike outputs
-     - The spikes or input sum of one tick change
-     - 16 cycles (one tick)
+     - The spikes or input sum of one tick change. A neuron that fires falsely then stays silent for its refractory count, as after a noise input that fires it
+     - 16 cycles (one tick), 240 after a false fire
      - Yes
    * - L1, L2
      - Threshold copy of each core and output neuron
-     - One spike decision at an update is wrong, which acts as one false or lost spike
-     - 16 cycles (one tick)
+     - One spike decision at an update is wrong, which acts as one false or lost spike. A false fire resets the membrane and loads the refractory count, so the neuron stays silent for up to 15 ticks, as after a noise input that fires it
+     - 240 cycles (15 ticks)
      - Yes
    * - L1, L2
      - Weight read register, coded copy and write-back word
@@ -215,8 +215,10 @@ one or two, as one upset of a plain count would.
 The drop count keeps its three stages, so SPIKE_OVERFLOW counts each cycle's
 drops three cycles later, as before. Triplets were chosen over a coded word
 because every stage is a sum that a code would have to be computed around at
-each adder. Upsets in two copies of one stage in one cycle leave SPIKE_OVERFLOW
-wrong by at most the drops of that cycle.
+each adder. Upsets of one bit in two copies of one stage in one cycle move
+SPIKE_OVERFLOW by the weight of that bit, whatever the drops of the cycle were.
+That is up to 256 in the count stage, 16 in a group stage and 1 in the flag
+stage.
 
 The flag counted in TMR_MISMATCH takes the disagreement of every triplet of
 the counters unit, the heartbeat included, and counts its own disagreement as
