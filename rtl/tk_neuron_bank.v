@@ -245,7 +245,9 @@ module tk_neuron_bank #(
     end
   end
 
-  // Event pulses for the counters
+  // Event pulses for the counters. A correction counts at its write-back, which the zero sweep
+  // and a host write of the slot take over.
+  wire scrub_write = scrub_hit && !init_i && !host_go_i;
   wire corrected_reg;
   wire new_mark_reg;
   wire corrected_mismatch;
@@ -257,7 +259,7 @@ module tk_neuron_bank #(
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       (scrub_load),
+      .d_i       (scrub_write),
       .q_o       (corrected_reg),
       .mismatch_o(corrected_mismatch)
   );

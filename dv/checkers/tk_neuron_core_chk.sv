@@ -73,9 +73,14 @@ module tk_neuron_bank_chk (
   a_scrub_correctable :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_load |-> single_reg && !double_reg);
 
-  // Counting pulses are single events
-  a_events_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(new_mark_reg && corrected_reg));
+  // A correction counts only in the cycle after its row is written back
+  a_corrected_at_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corrected_reg |-> $past(scrub_hit && !init_i && !host_go_i));
+
+  // A new mark comes only from an uncorrectable read
+  a_mark_uncorrectable :
+  assert property (@(posedge clk) disable iff (!rst_n) new_mark_reg |-> $past(double_reg));
 
 endmodule
 
