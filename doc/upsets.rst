@@ -5,10 +5,14 @@ Every flip-flop and memory word of the block falls in one of three groups.
 Control state, counters, the active configuration and the decision path are
 held in triplicated registers (``tk_tmr_reg``), whose copies are voted and
 refreshed every cycle, so a single upset is corrected at the next clock edge
-and counted in UPSET_COUNT of its unit group. Stored data (weights, the shadow
-set, the rate memory, the in-flight queue, the fault log, the mask log and the
-message queue) is held in SEC-DED words, so a single upset is corrected when
-the word is read and counted where the specification says. The remaining flops
+and counted in UPSET_COUNT of its unit group. The disagreements of every
+triplet of a unit, those of the weight memories and host ports of the neuron
+layers included, pass the same number of registers on their way to
+UPSET_COUNT, so an upset is counted with the same delay whichever triplet it
+hits. Stored data (weights, the shadow set, the rate memory, the in-flight
+queue, the fault log, the mask log and the message queue) is held in SEC-DED
+words, so a single upset is corrected when the word is read and counted where
+the specification says. The remaining flops
 are unprotected, and the table below lists them by group with the worst effect
 of one upset, found by reading the RTL.
 

@@ -275,23 +275,10 @@ module tk_neuron_bank #(
       .mismatch_o(new_mark_mismatch)
   );
 
-  // Gather the triplet mismatches. The gathering register is a triplet
-  // too, so an upset in it is counted once like any other.
+  // Pass the triplet mismatches on unregistered, so that the layer counts them in the same cycle
+  // as its own triplets
   wire any_mismatch = single_mismatch || double_mismatch || mark_mismatch || scrub_mismatch ||
       port_mismatch || corrected_mismatch || new_mark_mismatch;
-  wire mismatch_reg;
-  wire own_mismatch;
-
-  tk_tmr_reg #(
-      .WIDTH(1)
-  ) u_mismatch (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .load_i    (1'b1),
-      .d_i       (any_mismatch || own_mismatch),
-      .q_o       (mismatch_reg),
-      .mismatch_o(own_mismatch)
-  );
 
   // The stored word leaves its top bit zero
   wire unused_top = ram_rdata[`TK_ROW_W-1];
@@ -304,6 +291,6 @@ module tk_neuron_bank #(
   assign marked_o = |mark_reg;
   assign corrected_o = corrected_reg;
   assign new_mark_o = new_mark_reg;
-  assign mismatch_o = mismatch_reg;
+  assign mismatch_o = any_mismatch;
 
 endmodule

@@ -186,21 +186,9 @@ module tk_weight_port #(
   // The read code is clean unless the row was uncorrectable, which the status already gives
   wire unused_flags = &{1'b0, rdata_single, rdata_double};
 
-  // Gather the triplet mismatches. The gathering register is a triplet
-  // too, so an upset in it is counted once like any other.
-  wire mismatch_reg;
-  wire own_mismatch;
-
-  tk_tmr_reg #(
-      .WIDTH(1)
-  ) u_mismatch (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load_i(1'b1),
-      .d_i(state_mismatch || request_mismatch || rdata_mismatch || status_mismatch || own_mismatch),
-      .q_o(mismatch_reg),
-      .mismatch_o(own_mismatch)
-  );
+  // Pass the triplet mismatches on unregistered, so that the layer counts them in the same cycle
+  // as its own triplets
+  wire any_mismatch = state_mismatch || request_mismatch || rdata_mismatch || status_mismatch;
 
   assign wt_ack_o = (state_reg == ST_ACK);
   assign wt_err_o = (state_reg == ST_ACK) && refused;
@@ -210,6 +198,6 @@ module tk_weight_port #(
   assign host_idx_o = idx_reg;
   assign host_row_o = row_reg;
   assign host_code_o = code_reg;
-  assign mismatch_o = mismatch_reg;
+  assign mismatch_o = any_mismatch;
 
 endmodule

@@ -75,11 +75,7 @@ GROUPS = {
         "*.u_health_mon.u_mismatch",
         "*.u_spike_enc.u_mismatch",
         "*.u_neuron_l1.u_mismatch",
-        "*.u_neuron_l1.u_port.u_mismatch",
-        "*.u_neuron_l1.*.u_bank.u_mismatch",
         "*.u_neuron_l2.u_mismatch",
-        "*.u_neuron_l2.u_port.u_mismatch",
-        "*.u_neuron_l2.*.u_bank.u_mismatch",
         "*.u_fault_mgr.u_flag",
     ],
 }

@@ -763,17 +763,13 @@ module tb_neural;
   // Port, memory port and write-back registers of layer-1 core 2 and layer-2 output 3. The
   // triplets return their unit; the code words (write word, held host row, held write-back)
   // return -1, as they raise no mismatch.
-  localparam N_PORT = 18;
+  localparam N_PORT = 14;
 
   task automatic upset_port(int target, int unsigned r, output int unit);
     int b;
     b = int'((r / 3) % 63);
-    unit = (target < 7 || target == 14 || target == 15) ? U_L1 : U_L2;
+    unit = (target < 7) ? U_L1 : U_L2;
     case (target)
-      14: `TB_FLIP(u_neuron_l1.u_port.u_mismatch, r)
-      15: `TB_FLIP(u_neuron_l1.g_core[2].u_core.g_bank[1].u_bank.u_mismatch, r)
-      16: `TB_FLIP(u_neuron_l2.u_port.u_mismatch, r)
-      17: `TB_FLIP(u_neuron_l2.g_out[3].u_out.u_bank.u_mismatch, r)
       0: `TB_FLIP(u_neuron_l1.u_port.u_state, r)
       1: `TB_FLIP(u_neuron_l1.u_port.u_request, r)
       2: begin
@@ -1178,7 +1174,7 @@ module tb_neural;
         int unit;
         int unsigned r;
         target = t % N_PORT;
-        layer = (target < 7 || target == 14 || target == 15) ? 0 : 1;
+        layer = (target < 7) ? 0 : 1;
         row = layer == 0 ? int'(rnd() % ROWS) : int'(rnd() % N_CORES);
         data = random_row(layer == 0 ? N_SPK : 256);
         delay = int'(rnd() % 24);
