@@ -14,6 +14,9 @@ Open before release
 - The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state, the neuron update datapath, the accumulators and the parameter copies) change the architecture and have had no review of their own.
 - The flag that TMR_MISMATCH counts takes the disagreement of every triplet of the counters unit except its heartbeat, which still counts in UPSET_COUNT of COUNT. The reference model counts every triplet of the unit, so after eight heartbeat upsets ``tb_upset_count_beat`` reads UPSET_COUNT of COUNT as 8 and TMR_MISMATCH as 0 where 8 is expected. The register map says only that TMR_MISMATCH counts counter triplets, so either the flag takes the heartbeat too, or the map excludes it and the model follows.
 - The disagreement of a triplet in a weight memory or a weight port passes the mismatch register of that memory or port before the layer's own, while the other triplets of the layer reach the layer's register directly. An upset of a weight memory triplet in cycle n and one of a membrane in cycle n + 1 are therefore counted as one cycle of UPSET_COUNT, and upsets of both in one cycle as two, the opposite of the register map's rule. ``tb_upset_count_adjacent`` places six such pairs in layer 2 and reads 6 where 12 is expected. Both need two upsets within two cycles. The same-cycle order was found by reading, because the testbench places one ``upset_at`` per cycle.
+- The hardening changes of the monitoring, logging and link path (the log walks, the corrected-error counts and the triplets of the rate memory writes, the link error counters and the periodic pulse, with the stuck rule) have been reviewed (design review rows 35 to 38). The changes of the neural path, spike encoder, counters and trigger are reviewed apart. In tk_trigger, tk_cfg, tk_cfg_regs, tk_top and tk_defs.vh only the changed lines and the logic around them were read for this review.
+- ``health_rate_reset_ecc`` fails. A HEALTH local reset that starts in a visit cycle or one or two cycles after it voids that visit, but RATE_ECC_COUNT still counts a corrected word that the visit read, and the first visit after the reset counts the word again, so one upset counts two (design review row 35).
+- A COND local reset clears the synchronizers, and the low it gives every readout restarts the high time of stuck-high readouts, so each one loses its stuck flag and its auto-mask until its high time reaches HM_STUCK again. With HM_DEAD_ON at 0 and AND merge, its tile has no veto meanwhile (design review row 37). No test covers it, because the reference model refuses a readout that is high near a conditioner reset.
 - CI misses its time targets. A ``.ci/run`` of commit a55e5bd in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` ran for over 90 minutes, against the 60-minute limit on 2 cores, and its mutants had not ended then. It spent 1,873 s for the simulator builds (1,095 s of it the top-level simulator, most of it serial), 134 s of lint and 229 s of proofs beside the tests, and 3,084 s on the tests (188 passed). It ran while the long runs, layouts and gate-level runs used the other six cores. No 8-core run was timed on this commit. The CI of commit 70bd945 passed in 2,381 s on 8 cores against the 30-minute aim, and a ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores. The cuts made so far are a simulator without forced triplet copies, shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, lint and the proofs beside the tests, no coverage points on the constant-selected unpacking line of ``tk_cfg_active.v`` (72,510 to 49,820 points in the top-level simulator), and unit simulators compiled without optimization where that lowers their build and run time together. Not yet tried: splitting the serial part of the top-level build, lighter optimization of the health and coincidence unit simulators, and building the mutant copies without coverage.
 - The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its origin is at cycle 512 and it ends at cycle 908 counted from reset, so it runs three particles and a TREADY stall in the 396 cycles after the origin. ``make test-tb_short_icarus`` on this RTL took 190.9 s of wall time (33.9 s the compile and 157.0 s the run, about 10 cycles a second) at a load average of 9 to 18 on 8 cores, and a case with a commit would take about 100 s more. Over a third of the run time goes to the hand-built prefix adders of the time tag, which Icarus evaluates whole again for every bit that reads them. Writing them as plain sums under a define for Icarus alone halves the run, but it was not done, because the Icarus build would then simulate other RTL than the shipped one.
 
@@ -43,9 +46,8 @@ Verification
 - ``python3 dv/mutants/mutants.py draw --add --count 1`` without ``--kind`` appends every candidate line of the control half, because a count of 0 in the split is taken as no limit. Single rows are drawn with ``--kind data`` or ``--kind control``.
 - The model refuses a setup commit of HM_WINDOW that can take effect after the sweep counter has passed the new window, because the phase of the rate windows then depends on the cycle of the flush, which the model does not track. The upset cases commit the health words first for this reason.
 - The trigger takes a head word that reaches the head register already past its due cycle out one cycle after it arrives. This cannot happen while the time base and the queue follow their proved invariants, and no test reaches it.
-- ``counters_stuck`` with ``+seed=6`` (its simulator run by hand, because ``make test-counters_stuck`` fixes seed 3) draws 28 random local resets, under the floor of 30 that the test asks for, and fails although every model comparison passes. The number of resets depends on the draw, and over seeds 1 to 10 it ranges from 28 to 55.
 - ``cfg_commit`` with ``+seed=2`` (its simulator run by hand, because ``make test-cfg_commit`` fixes seed 1) has its first commit refused at word 0xD (HM_DEAD_OFF) and ends at its watchdog. The cause is thought to be the random configuration, which legalizes each word on its own, so a draw that writes HM_DEAD_ON and leaves HM_DEAD_OFF at its reset value breaks the rule between the two words, and the design refuses the commit as the specification asks. HM_HOT_OFF and TIME_TOLERANCE could fail the same way.
-- A sweep of seeds 1 to 10 over the unit tests that take ``+seed`` (run by hand, not in ``make test``, and stopped before it ended for some cfg, coinc and health tests) found more failures that are thought to be in the stimulus, not in the design. ``trigger_upset`` fails with seeds 4 and 8, where two of its upsets land in one in-flight entry, first in its queue slot and then in the head register that holds it, which is beyond the single-upset bar (traced for seed 4 only). ``trigger_random`` fails with seeds 4, 5, 6, 7, 8 and 10, because no storm phase at W = 1 is drawn, so its check for decisions two cycles apart has nothing to count. ``cfg_commit`` with seed 3 and ``cfg_upset``, ``cfg_flop_upset`` and ``cfg_copy_upset`` with seed 2 are refused at word 0xD, as ``cfg_commit`` is with seed 2.
+- A sweep of seeds 1 to 10 over the unit tests that take ``+seed`` (run by hand, not in ``make test``, and stopped before it ended for some cfg, coinc and health tests) found more failures that are thought to be in the stimulus, not in the design. ``cfg_commit`` with seed 3 and ``cfg_upset``, ``cfg_flop_upset`` and ``cfg_copy_upset`` with seed 2 are refused at word 0xD, as ``cfg_commit`` is with seed 2.
 - A unit simulator that ends a failure with ``$finish`` exits with 0, as the ``cfg`` testbench does at its watchdog, so ``make test-NAME`` run alone can report such a failure as a pass. ``make test`` judges every test by its PASS or FAIL line and is not misled.
 - The HM_STATUS reads of the upset cases may wait up to 1,024 cycles, a bound the testbench chose because the specification gives none.
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
@@ -58,6 +60,8 @@ Verification
 - An upset that the testbench writes through VPI reaches the logic behind a triplet copy only because it is written 2 ns after the rising edge, before the falling edge at which Verilator evaluates the copies. A VPI write into a copy at the falling edge or after it is missed in part, and nothing reports it.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
+- The specification does not say whether a corrected count word counts in RATE_ECC_COUNT at the first visit after a HEALTH local reset, which restarts the count without using the word. The RTL counts it (design review row 29).
+- ``tb_upset_ecc_count``, the only top-level case that flips the triplets of the corrected-error counts, was run in the team's simulator only. Its Verilator run, which ``make test`` makes, has not been done yet.
 
 Implementation
 --------------
@@ -86,5 +90,6 @@ Limits beyond the single-upset bar
 - Two upsets in one weight row within one scrub period of the row make it uncorrectable. It raises WEIGHT_ECC and then contributes nothing to the sums, and its core or output neuron stays invalid until the host rewrites the row.
 - Two upsets in one rate memory word within one sweep (256 cycles) make the word uncorrectable at the next visit of its readout. That readout's count then restarts in an incomplete window, or its last count is taken as 0 or its high time as the specification gives, with no flag.
 - Two upsets in one in-flight entry while it waits make the entry uncorrectable, and its event is decided DEAD, early, when it reaches the head of the queue, with a FLIGHT_ECC fault.
+- The head register of the in-flight queue is loaded from the head entry's slot in every cycle. An upset of that register while the slot already holds a corrected error makes the head word uncorrectable for one cycle, and a FLIGHT_ECC fault is logged. The event stays in the queue and is decided at its own t0 + L from the slot, which still corrects, unless that cycle is the one in which it leaves the queue, when it is decided DEAD at t0 + L. Neither outcome is the early DEAD decision of the line above. ``trigger_upset`` keeps its upsets clear of this case, and a probe on a copy of its testbench showed both outcomes.
 - Upsets of one bit in two copies of a link error counter within one cycle leave the count wrong until the link group is reset, and the same in the periodic pulse count, its flags or the decoded period shifts every later periodic pulse until the next host commit or safe load.
 - Upsets of one bit in two copies of any other triplet within one cycle (a membrane, refractory count or counter, for example) leave its voted value wrong, because the copies refresh from the vote. The error stays for as long as the register keeps the value.
