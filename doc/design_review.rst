@@ -204,7 +204,8 @@ look-ahead dead test. No triplet was found that loses a write to its refresh or
 counts one upset twice or in another UPSET_COUNT group, and the write-back and
 read-back of the weights stay correct for one upset in any register of the
 bank. Timing was not measured again. Rows 28 to 30, 32 and 34 are shown by
-tests that fail on this RTL, and rows 31 and 33 were found by reading.
+tests that failed on the reviewed RTL, and rows 31 and 33 were found by
+reading.
 
 .. list-table::
    :header-rows: 1
@@ -218,13 +219,13 @@ tests that fail on this RTL, and rows 31 and 33 were found by reading.
    * - 28
      - A pending count of the spike encoder is a plain two-bit flop, bounded by the upset table at one false or lost spike. A flip of its high bit on an idle input gives two false spikes in the next two ticks, and on an input saturated by a storm it takes two drops off SPIKE_OVERFLOW for good.
      - Low
-     - Open. The counts can become triplets, as the drop count they feed did, or the table and the bar can allow two spikes and a SPIKE_OVERFLOW error of two for this group.
-     - spike_pend_upset (fails, see known issues)
+     - The pending counts are a triplet in the encoder's UPSET_COUNT group, so one upset changes no spike and no drop.
+     - spike_pend_upset (one copy flipped, spikes, drops and the mismatch flag against its own reference)
    * - 29
      - The layer-2 pair register, which holds the sum of two gated weights since the pairs were moved ahead of it for timing, is plain. A flip of its top bit moves an output neuron's tick input by 64, while one false or lost layer-1 spike moves it by at most 32, and the error stays in the voted membrane.
      - Low
-     - Open. The pair registers can become triplets, or the table can give the group a bound of 64.
-     - neuron_out_pair_upset (fails, see known issues)
+     - The pair sums are a triplet in the UPSET_COUNT group of layer 2, so one upset leaves the tick input unchanged.
+     - neuron_out_pair_upset (one copy flipped, membrane and mismatch flag)
    * - 30
      - An upset of one copy of the counters unit's heartbeat triplet counts in UPSET_COUNT of COUNT but not in TMR_MISMATCH, because the flag that TMR_MISMATCH counts leaves out the heartbeat's disagreement. The reference model counts every triplet of the unit, so the two registers disagree with it and with each other.
      - Low
@@ -233,17 +234,17 @@ tests that fail on this RTL, and rows 31 and 33 were found by reading.
    * - 31
      - An upset of the plain threshold copy in an update cycle can fire a neuron that would not fire. The fire resets the membrane and loads the refractory count, so the neuron is silent for up to 15 ticks, while the upset table gives the group a bound of one tick. A noise input that fires the neuron acts the same way, so the bar is met, but the bound is short.
      - Low
-     - Open. The table should give 240 cycles for this group.
+     - The upset table gives this group, and the false fires of the spike latches and gated weights, a bound of 240 cycles.
      - None. Found by reading.
    * - 32
      - A weight memory counts a correction when it takes the corrected row for write-back, while the specification counts it when the write-back is done. A host write of the row in the write-back's slot drops the write-back, as specified, but the correction stays counted, and a local reset of the layer in the tick between them drops the write-back, so the row is corrected and counted a second time.
      - Low
-     - Open. The count can be taken from the write-back itself (the hit of a held row with no host write and no local reset).
-     - neuron_out_scrub_count (fails, see known issues)
+     - The correction is counted in the cycle after the write-back itself, a hit of the held row that neither the zero sweep nor a host write takes over.
+     - neuron_out_scrub_count
    * - 33
      - Beyond the single-upset bar, the upset protection document gives upsets of one bit in two copies of one drop-count stage in one cycle as leaving SPIKE_OVERFLOW wrong by at most the drops of that cycle. The same bit in two copies of the count stage moves the count by up to 256, and of a group stage by up to 16, whatever the drops were.
      - Low
-     - Open. The residual limit should be given as up to 256 per event.
+     - The residual limit is given as the weight of the flipped bit, up to 256 in the count stage.
      - None. Found by reading.
    * - 34
      - The mismatch of a triplet in a weight memory or a weight port passes one register more than the membranes and the other triplets of its layer before the layer counts it. An upset of a weight memory flag in cycle n and of a membrane in cycle n + 1 count once in UPSET_COUNT, and upsets of both in one cycle count twice, while the register map counts the cycles with a disagreement.

@@ -408,6 +408,15 @@ mismatch output in the cycle of each flip. At the top level,
 every 2 to 5 cycles, so that every tick phase is hit, and checks decisions,
 messages and UPSET_COUNT of both layers against the model.
 
+``spike_pend_upset`` flips one copy of the pending count of an idle input and
+of an input saturated by a storm, in both bits, and compares the spikes, the
+drop count and the mismatch flag with an upset-free reference of the encoder.
+``neuron_out_pair_upset`` flips one copy of a layer-2 pair sum, the top bit
+included, and checks that the membrane after the update is unchanged and that
+the mismatch flag rises in one cycle. ``neuron_out_scrub_count`` checks that a
+correction is counted only when its write-back is done, also when a host write
+of the row takes the write-back's slot or a local reset comes between.
+
 The log walk has a leaf test (``leaf_log_fifo``) that runs the log FIFO at the
 sizes of both logs and at four entries against a model of its slots, with
 random pushes, pops and bit flips. It checks every write-back cycle, and two
