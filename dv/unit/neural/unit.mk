@@ -114,3 +114,30 @@ test-neuron_out_scrub_count: $(BUILD)/neural/out_scrub/Vtb_neuron_out_scrub
 		exit 1
 
 .PHONY: test-neuron_out_scrub_count
+
+# Mismatch output of an output neuron for upsets of its weight memory and membrane in one cycle and
+# in adjacent cycles
+OUT_MISMATCH_TESTS := neuron_out_mismatch
+TESTS += $(OUT_MISMATCH_TESTS)
+
+OUT_MISMATCH_TB := dv/unit/neural/tb_neuron_out_mismatch.sv
+
+$(BUILD)/neural/out_mismatch/Vtb_neuron_out_mismatch: $(OUT_PAIR_RTL) $(OUT_MISMATCH_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building neuron_out_mismatch in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_neuron_out_mismatch \
+		--Mdir $(@D) -o Vtb_neuron_out_mismatch -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(OUT_PAIR_RTL) \
+		$(OUT_MISMATCH_TB) > $(@D).build.log 2>&1 \
+		|| (tail -n 30 $(@D).build.log; echo "FAIL neuron_out_mismatch: build"; exit 1)
+
+test-neuron_out_mismatch: $(BUILD)/neural/out_mismatch/Vtb_neuron_out_mismatch
+	@rm -f $(BUILD)/neural/neuron_out_mismatch.rc
+	@{ $(BUILD)/neural/out_mismatch/Vtb_neuron_out_mismatch $(call cov_file,neuron_out_mismatch); \
+		echo $$? > $(BUILD)/neural/neuron_out_mismatch.rc; } 2>&1 | tee $(BUILD)/neural/neuron_out_mismatch.run.log
+	@status=$$(cat $(BUILD)/neural/neuron_out_mismatch.rc); \
+		last=$$(grep -E '^(PASS|FAIL) neuron_out_mismatch' $(BUILD)/neural/neuron_out_mismatch.run.log | tail -n 1); \
+		if [ "$$last" = "PASS neuron_out_mismatch" ] && [ "$$status" = 0 ]; then exit 0; fi; \
+		[ -n "$$last" ] || echo "FAIL neuron_out_mismatch: simulator ended without a verdict (exit $$status)"; \
+		exit 1
+
+.PHONY: test-neuron_out_mismatch
