@@ -26,3 +26,27 @@ $(addprefix test-,$(COUNTERS_TESTS)): test-%: $(COUNTERS_SIM)
 .PHONY: $(addprefix test-,$(COUNTERS_TESTS))
 
 PREBUILD += $(COUNTERS_SIM)
+
+# Heartbeat triplet upsets against TMR_MISMATCH
+COUNTERS_BEAT_TB := dv/unit/counters/tb_counters_beat.sv
+COUNTERS_BEAT_SIM := $(BUILD)/counters/beat/Vtb_counters_beat
+TESTS += counters_beat_upset
+
+$(COUNTERS_BEAT_SIM): $(COUNTERS_RTL) $(COUNTERS_BEAT_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building counters_beat_upset in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_counters_beat --Mdir $(@D) \
+		-o Vtb_counters_beat -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(COUNTERS_RTL) $(COUNTERS_BEAT_TB) \
+		> $(@D).build.log 2>&1 || (tail -n 30 $(@D).build.log; echo "FAIL counters_beat_upset: build"; exit 1)
+
+test-counters_beat_upset: $(COUNTERS_BEAT_SIM)
+	@rm -f $(BUILD)/counters/counters_beat_upset.rc
+	@{ $(COUNTERS_BEAT_SIM) $(call cov_file,counters_beat_upset); \
+		echo $$? > $(BUILD)/counters/counters_beat_upset.rc; } 2>&1 | tee $(BUILD)/counters/counters_beat_upset.run.log
+	@status=$$(cat $(BUILD)/counters/counters_beat_upset.rc); \
+		last=$$(grep -E '^(PASS|FAIL) counters_beat_upset' $(BUILD)/counters/counters_beat_upset.run.log | tail -n 1); \
+		if [ "$$last" = "PASS counters_beat_upset" ] && [ "$$status" = 0 ]; then exit 0; fi; \
+		[ -n "$$last" ] || echo "FAIL counters_beat_upset: simulator ended without a verdict (exit $$status)"; \
+		exit 1
+
+.PHONY: test-counters_beat_upset
