@@ -12,8 +12,8 @@ Open before release
 -------------------
 
 - The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state, the neuron update datapath, the accumulators and the parameter copies) change the architecture and have had no review of their own.
-- The flag that TMR_MISMATCH counts takes the disagreement of every triplet of the counters unit except its heartbeat, which still counts in UPSET_COUNT of COUNT. The reference model counts every triplet of the unit, so after eight heartbeat upsets ``tb_upset_count_beat`` reads UPSET_COUNT of COUNT as 8 and TMR_MISMATCH as 0 where 8 is expected. The register map says only that TMR_MISMATCH counts counter triplets, so either the flag takes the heartbeat too, or the map excludes it and the model follows.
-- The disagreement of a triplet in a weight memory or a weight port passes the mismatch register of that memory or port before the layer's own, while the other triplets of the layer reach the layer's register directly. An upset of a weight memory triplet in cycle n and one of a membrane in cycle n + 1 are therefore counted as one cycle of UPSET_COUNT, and upsets of both in one cycle as two, the opposite of the register map's rule. ``tb_upset_count_adjacent`` places six such pairs in layer 2 and reads 6 where 12 is expected. Both need two upsets within two cycles. The same-cycle order was found by reading, because the testbench places one ``upset_at`` per cycle.
+- ``tb_upset_count_beat`` has not been run since the flag that TMR_MISMATCH counts was made to take the disagreement of the counters heartbeat triplet, so it stays listed as failing. On the earlier RTL it read TMR_MISMATCH as 0 after eight heartbeat upsets, where the model expects 8. The unit test ``counters_beat_upset`` passes on the changed RTL and fails on the earlier one.
+- ``tb_upset_count_adjacent`` has not been run since the weight memories and host ports of the neuron layers were made to pass their disagreement to the layer without a register of their own, so it stays listed as failing. On the earlier RTL it read UPSET_COUNT of L2 as 6 after six pairs of upsets in adjacent cycles, where the model expects 12. The unit test ``neuron_out_mismatch`` passes on the changed RTL and fails on the earlier one, for upsets in one cycle and in adjacent cycles.
 - The hardening changes of the monitoring, logging and link path (the log walks, the corrected-error counts and the triplets of the rate memory writes, the link error counters and the periodic pulse, with the stuck rule) have been reviewed (design review rows 35 to 38). The changes of the neural path, spike encoder, counters and trigger are reviewed apart. In tk_trigger, tk_cfg, tk_cfg_regs, tk_top and tk_defs.vh only the changed lines and the logic around them were read for this review.
 - ``health_rate_reset_ecc`` fails. A HEALTH local reset that starts in a visit cycle or one or two cycles after it voids that visit, but RATE_ECC_COUNT still counts a corrected word that the visit read, and the first visit after the reset counts the word again, so one upset counts two (design review row 35).
 - A COND local reset clears the synchronizers, and the low it gives every readout restarts the high time of stuck-high readouts, so each one loses its stuck flag and its auto-mask until its high time reaches HM_STUCK again. With HM_DEAD_ON at 0 and AND merge, its tile has no veto meanwhile (design review row 37). No test covers it, because the reference model refuses a readout that is high near a conditioner reset.
