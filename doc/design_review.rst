@@ -229,8 +229,8 @@ reading.
    * - 30
      - An upset of one copy of the counters unit's heartbeat triplet counts in UPSET_COUNT of COUNT but not in TMR_MISMATCH, because the flag that TMR_MISMATCH counts leaves out the heartbeat's disagreement. The reference model counts every triplet of the unit, so the two registers disagree with it and with each other.
      - Low
-     - Open. The flag can take the heartbeat's disagreement, or the register map can say that TMR_MISMATCH leaves out the heartbeat and the model can follow.
-     - tb_upset_count_beat (fails, see known issues)
+     - The flag takes the heartbeat's disagreement, so TMR_MISMATCH counts every triplet of COUNT as UPSET_COUNT does.
+     - counters_beat_upset. tb_upset_count_beat is not yet run on the fixed RTL (see known issues)
    * - 31
      - An upset of the plain threshold copy in an update cycle can fire a neuron that would not fire. The fire resets the membrane and loads the refractory count, so the neuron is silent for up to 15 ticks, while the upset table gives the group a bound of one tick. A noise input that fires the neuron acts the same way, so the bar is met, but the bound is short.
      - Low
@@ -249,8 +249,8 @@ reading.
    * - 34
      - The mismatch of a triplet in a weight memory or a weight port passes one register more than the membranes and the other triplets of its layer before the layer counts it. An upset of a weight memory flag in cycle n and of a membrane in cycle n + 1 count once in UPSET_COUNT, and upsets of both in one cycle count twice, while the register map counts the cycles with a disagreement.
      - Low
-     - Open. The memories and ports can pass their disagreement on without their own register, or every other triplet of the layer can be delayed by one cycle to match.
-     - tb_upset_count_adjacent (fails, see known issues). The same-cycle order was found by reading.
+     - The memories and ports pass their disagreement on without a register of their own, so every triplet of a layer reaches its count through the layer's mismatch triplet alone.
+     - neuron_out_mismatch (upsets in one cycle and in adjacent cycles). tb_upset_count_adjacent is not yet run on the fixed RTL (see known issues)
 
 Hardening of the monitoring, logging and link path
 --------------------------------------------------
