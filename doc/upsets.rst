@@ -12,9 +12,9 @@ UPSET_COUNT, so an upset is counted with the same delay whichever triplet it
 hits. Stored data (weights, the shadow set, the rate memory, the in-flight
 queue, the fault log, the mask log and the message queue) is held in SEC-DED
 words, so a single upset is corrected when the word is read and counted where
-the specification says. The remaining flops
-are unprotected, and the table below lists them by group with the worst effect
-of one upset, found by reading the RTL.
+the specification says. The remaining flops are unprotected, and the table
+below lists them by group with the worst effect of one upset, found by reading
+the RTL.
 
 The release bar is that a single upset never hangs a port or the decision
 path, never leaves a wrong weight, configuration word, mask, count or log entry
@@ -212,9 +212,9 @@ A pending count moves by two when its high bit flips, which acts as two false
 spikes on an idle input, or as two hits that a saturated input under a storm
 takes without dropping them, so SPIKE_OVERFLOW would stay two low. The 512
 count bits are therefore a triplet, which adds 1,024 flops to the encoder. The
-vote puts one gate ahead of the count adder, and the counts still load in every
-cycle. Upsets of one bit in two copies of a count within one cycle move the count by
-one or two, as one upset of a plain count would.
+vote puts one gate ahead of the count adder, and the counts still load in
+every cycle. Upsets of one bit in two copies of a count within one cycle move
+the count by one or two, as one upset of a plain count would.
 
 The drop count keeps its three stages, so SPIKE_OVERFLOW counts each cycle's
 drops three cycles later, as before. Triplets were chosen over a coded word
@@ -227,9 +227,9 @@ stage.
 The flag counted in TMR_MISMATCH takes the disagreement of every triplet of
 the counters unit, the heartbeat included, and counts its own disagreement as
 that of any other counter triplet. An upset of one copy of any of them
-therefore adds one to both TMR_MISMATCH and UPSET_COUNT of COUNT, and a real disagreement in the same or the next
-cycle is still counted. Upsets in two copies in one cycle can add or lose one
-count of TMR_MISMATCH.
+therefore adds one to both TMR_MISMATCH and UPSET_COUNT of COUNT, and a real
+disagreement in the same or the next cycle is still counted. Upsets in two
+copies in one cycle can add or lose one count of TMR_MISMATCH.
 
 Each readout has a single two-flop synchronizer, and its upset acts on the
 block exactly as a one-cycle glitch on the readout would. The health monitor
@@ -310,11 +310,11 @@ Instance                                                            Contents
 ``u_neuron_l2.u_invalid``                                           NN_INVALID[31:16]
 ==================================================================  =========================
 
-The registers that compute the next membrane are triplets as well, because
-an upset in any of them in the cycles that feed an update would be written
-into the voted membrane or count, where the part of the error below 2^k never
-leaks away. They are the leak shift copy, the shifted membrane, the leak term
-and the sum of each neuron, its tick accumulator, the pair sums of the gated
+The registers that compute the next membrane are triplets as well, because an
+upset in any of them in the cycles that feed an update would be written into
+the voted membrane or count, where the part of the error below 2^k never leaks
+away. They are the leak shift copy, the shifted membrane, the leak term and
+the sum of each neuron, its tick accumulator, the pair sums of the gated
 weights of each output neuron, and the copies of the reset value and
 refractory count of each core and output neuron. The sum loads at calc and
 refreshes from its vote otherwise. The others load in every cycle, so a
@@ -324,13 +324,13 @@ layer-1 neuron, 40 for each layer-1 core and 230 for each output neuron. Each
 puts one vote ahead of the logic it feeds (the shifter select, the subtract,
 the row adders, the tick adder, the clamp and threshold compare, and the
 membrane and count selects), and the accumulator's vote sits inside its
-accumulate loop.
+accumulate loop. The threshold copy stays a plain flop, because its upset
+changes only one spike decision.
 
 A layer-2 pair sum adds two gated 6-bit weights into 7 bits, so a flip of its
 top bit would move the tick input by 64, twice what one false or lost layer-1
 spike can. Layer 1 registers its gated weights one by one, and a flip there
-moves the input by at most 32, so those registers stay plain. The threshold copy stays a plain flop, because its upset changes only
-one spike decision.
+moves the input by at most 32, so those registers stay plain.
 
 ================================================================  ==============================================
 Instance                                                          Contents
