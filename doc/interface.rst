@@ -435,14 +435,15 @@ way. The read data and read status registers of each host port are
 triplicated, so an upset in them changes no read. The membranes, refractory
 counts and invalid flags are triplicated, and so are the registers that
 compute each update (the leak shift copy, the shifted membrane, the leak term
-and the sum of each neuron and its tick accumulator), the copies of the reset
-value and refractory count of each core and output neuron, and the three
-stages of the spike drop count. A single upset in any of them is corrected at
-the next clock edge, changes no spike, flag or count, and is counted once in
-UPSET_COUNT of its unit. The spike inputs, pending counts and spike vectors,
-the decoded rows and the threshold copy of each core and output neuron are not
-protected, so an upset in one of them can change the spikes of the following
-ticks without a flag.
+and the sum of each neuron, its tick accumulator and the pair sums of the
+gated weights of each output neuron), the copies of the reset value and
+refractory count of each core and output neuron, the pending counts of the
+spike encoder and the three stages of its drop count. A single upset in any of
+them is corrected at the next clock edge, changes no spike, flag or count, and
+is counted once in UPSET_COUNT of its unit. The spike inputs and spike
+vectors, the gated weights of layer 1, the decoded rows and the threshold copy
+of each core and output neuron are not protected, so an upset in one of them
+can change the spikes of the following ticks without a flag.
 
 Decision
 ~~~~~~~~
@@ -1198,7 +1199,7 @@ Offset   Name              Acc   Content
 0x0134   CLASS_POLICY      RO    POLICY_VETO decisions
 0x0138   SPIKE_OVERFLOW    RO    Dropped spike hits
 0x013C   PPS_STATUS        RO    [15:0] early pulses, [31:16] phase steps
-0x0140   TMR_MISMATCH      RO    Cycles in which a counter triplet disagreed, counted one cycle later
+0x0140   TMR_MISMATCH      RO    Cycles in which a triplet of COUNT disagreed, counted one cycle later
 0x0200   ENG_FIRED[e]      RO    0x0200 + 4e: decisions in which engine e fired
 0x0240   ENG_PASSED[e]     RO    0x0240 + 4e: decisions in which engine e passed
 0x0280   PRESC_COUNT[e]    RO    0x0280 + 4e: [15:0] prescale count of engine e

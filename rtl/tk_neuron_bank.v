@@ -245,7 +245,9 @@ module tk_neuron_bank #(
     end
   end
 
-  // Event pulses for the counters
+  // Event pulses for the counters. A correction counts at its write-back, which the zero sweep
+  // and a host write of the slot take over.
+  wire scrub_write = scrub_hit && !init_i && !host_go_i;
   wire corrected_reg;
   wire new_mark_reg;
   wire corrected_mismatch;
@@ -257,7 +259,7 @@ module tk_neuron_bank #(
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       (scrub_load),
+      .d_i       (scrub_write),
       .q_o       (corrected_reg),
       .mismatch_o(corrected_mismatch)
   );
@@ -273,23 +275,10 @@ module tk_neuron_bank #(
       .mismatch_o(new_mark_mismatch)
   );
 
-  // Gather the triplet mismatches. The gathering register is a triplet
-  // too, so an upset in it is counted once like any other.
+  // Pass the triplet mismatches on unregistered, so that the layer counts them in the same cycle
+  // as its own triplets
   wire any_mismatch = single_mismatch || double_mismatch || mark_mismatch || scrub_mismatch ||
       port_mismatch || corrected_mismatch || new_mark_mismatch;
-  wire mismatch_reg;
-  wire own_mismatch;
-
-  tk_tmr_reg #(
-      .WIDTH(1)
-  ) u_mismatch (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .load_i    (1'b1),
-      .d_i       (any_mismatch || own_mismatch),
-      .q_o       (mismatch_reg),
-      .mismatch_o(own_mismatch)
-  );
 
   // The stored word leaves its top bit zero
   wire unused_top = ram_rdata[`TK_ROW_W-1];
@@ -302,6 +291,6 @@ module tk_neuron_bank #(
   assign marked_o = |mark_reg;
   assign corrected_o = corrected_reg;
   assign new_mark_o = new_mark_reg;
-  assign mismatch_o = mismatch_reg;
+  assign mismatch_o = any_mismatch;
 
 endmodule
