@@ -1323,11 +1323,14 @@ Count               A correction is                                             
 QUEUE_ECC_COUNT     a word 1 to 6 of a message that decodes with a single-bit       the cycle before the word is first
                     error as it is loaded into the output register. Each load       on TDATA
                     counts, so a message resent with RETRY counts its words again
-RATE_ECC_COUNT      a word of the visited record that decodes with a single-bit     the visit cycle v
-                    error and is used by the visit. Words that count as
+RATE_ECC_COUNT      a word of the visited record that decodes with a single-bit     v + 2, the write-back cycle of the
+                    error and is used by the visit. Words that count as             visit at cycle v
                     uncorrectable (a wrong index, another readout's record, a
                     stale record) and the words ignored by the first visits after
-                    the global reset do not count, nor do HM_STATUS reads
+                    the global reset do not count, nor do HM_STATUS reads. A
+                    visit that a monitor reset leaves without effect counts
+                    nothing, and the word is counted at the next visit that
+                    writes it back
 FLIGHT_ECC_COUNT    an entry that leaves the queue with a single-bit error, as it   t0 + L - 4
                     was stored in the cycle before it leaves. A flip of its
                     stored word counts whether it came while the entry waited

@@ -288,12 +288,6 @@ module tk_health_mon #(
       .mismatch_o  (rate_mismatch)
   );
 
-  // Count the words that a visit corrects and uses, as the add stage judges them
-  wire visit_cold = init_visit && !warm;
-  wire visit_stale = dec_stale && !init_visit;
-
-  assign rate_corrected_o = {3{visit_reg && !visit_cold && !visit_stale}} & dec_single & ~dec_double;
-
   // Register read data, triplicated
   wire [RATE_W-1:0] read_data;
   wire read_mismatch;
@@ -422,7 +416,8 @@ module tk_health_mon #(
   localparam AD_HIGH = AD_PREV_LAST + RATE_W;
   localparam AD_DOUBLE = AD_HIGH + HIGH_W;
   localparam AD_STALE = AD_DOUBLE + 3;
-  localparam ADD_W = AD_STALE + 1;
+  localparam AD_SINGLE = AD_STALE + 1;
+  localparam ADD_W = AD_SINGLE + 3;
 
   wire [ADD_W-1:0] add_q;
   wire add_mismatch;
@@ -434,6 +429,7 @@ module tk_health_mon #(
       .rst_n(rst_n),
       .load_i(visit_reg),
       .d_i({
+        dec_single,
         dec_stale,
         dec_double,
         dec_high,
@@ -476,6 +472,7 @@ module tk_health_mon #(
   wire [HIGH_W-1:0] word_high = add_q[AD_HIGH+:HIGH_W];
   wire [2:0] word_double = add_q[AD_DOUBLE+:3];
   wire word_stale = add_q[AD_STALE];
+  wire [2:0] word_single = add_q[AD_SINGLE+:3];
 
   // The first visits after the global reset ignore the words, which were never written
   // A stale record is expected only at the first visit after a local reset, whose last visit
@@ -486,6 +483,9 @@ module tk_health_mon #(
   wire last_bad = (word_double[1] || record_stale) && !add_cold;
   wire high_bad = (word_double[2] || record_stale) && !add_cold;
   wire count_restart = add_fresh_reg || count_bad;
+
+  // Keep the words that the visit corrects and uses, for the count at their write-back
+  wire [2:0] add_corrected = {3{!add_cold && !record_stale}} & word_single & ~word_double;
 
   // Add the pre-count to the window count, step the high time. Split the
   // saturating add at the pre-count width, so the low carry only selects the
@@ -555,7 +555,8 @@ module tk_health_mon #(
   localparam CL_ENABLE = CL_OVERRIDE + OVR_W;
   localparam CL_LAST = CL_ENABLE + 1;
   localparam CL_TIME = CL_LAST + 1;
-  localparam CLASS_W = CL_TIME + TAG_W;
+  localparam CL_CORRECTED = CL_TIME + TAG_W;
+  localparam CLASS_W = CL_CORRECTED + 3;
 
   wire [CLASS_W-1:0] class_q;
   wire class_mismatch;
@@ -567,6 +568,7 @@ module tk_health_mon #(
       .rst_n(rst_n),
       .load_i(add_valid_reg),
       .d_i({
+        add_corrected,
         add_time_reg,
         add_last_reg,
         add_enable_reg,
@@ -596,6 +598,7 @@ module tk_health_mon #(
   wire class_enable_reg = class_q[CL_ENABLE];
   wire class_last_reg = class_q[CL_LAST];
   wire [TAG_W-1:0] class_time_reg = class_q[CL_TIME+:TAG_W];
+  wire [2:0] class_corrected_reg = class_q[CL_CORRECTED+:3];
 
   // Classify: hot at once, hot-off and dead at the ends of complete windows, stuck every visit
   wire hot_on_hit = class_count_reg >= cfg_hot_on_i;
@@ -625,6 +628,9 @@ module tk_health_mon #(
   assign wr_last = class_last_reg ? class_count_reg : class_prev_last_reg;
   assign wr_high = class_high_reg;
   assign ram_wr_en = class_valid_reg && !hm_rst;
+
+  // Count a corrected word with its write-back, so a visit voided by a reset counts nothing
+  assign rate_corrected_o = {3{ram_wr_en}} & class_corrected_reg;
 
   // Stage valids and the heartbeat, triplicated. A lost beat must not meet a short WD_TIMEOUT.
   wire [2:0] valid_q;

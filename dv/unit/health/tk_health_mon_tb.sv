@@ -540,6 +540,14 @@ module tk_health_mon_tb;
 
   // One clock cycle: step the model over the cycle that ended, then drive and check
   task automatic step();
+    // Count the corrected words at the end of the cycle, as the counter samples them, after
+    // every input of the cycle (a local reset among them) has been driven
+    #1;
+    if (rst_n && rate_corrected != 3'b000) begin
+      rate_pulses += $countones(rate_corrected);
+      rate_pulse_cycle = cycle;
+      rate_pulse_bits = rate_corrected;
+    end
     @(posedge clk);
     model_step(cycle);
     if (rst_n) cycle++;
@@ -558,11 +566,6 @@ module tk_health_mon_tb;
     drive_read();
     #1;
     if (heartbeat) beats_seen++;
-    if (rst_n && rate_corrected != 3'b000) begin
-      rate_pulses += $countones(rate_corrected);
-      rate_pulse_cycle = cycle;
-      rate_pulse_bits = rate_corrected;
-    end
     if (rst_n && masklog_scrubbed) masklog_scrubs++;
     if (!checks_off) begin
       check_outputs();
@@ -1252,10 +1255,10 @@ module tk_health_mon_tb;
         rate_singles++;
         run(SWEEP);
         if (rate_pulses - pulses_before != 1 || rate_pulse_bits != 3'(1 << s) ||
-            rate_pulse_cycle % longint'(SWEEP) != longint'(r))
-          fail($sformatf("word %0d of readout %0d: %0d corrections, last bits %b at phase %0d",
+            rate_pulse_cycle % longint'(SWEEP) != longint'(r + 2))
+          fail($sformatf("word %0d of readout %0d: %0d corrections, last bits %b at phase %0d, expected the write-back at %0d",
                          s, r, rate_pulses - pulses_before, rate_pulse_bits,
-                         rate_pulse_cycle % longint'(SWEEP)));
+                         rate_pulse_cycle % longint'(SWEEP), r + 2));
       end
       if (mismatch_cycles != cycles_before)
         fail($sformatf("%0d mismatch cycles for corrected rate words", mismatch_cycles - cycles_before));
