@@ -1326,11 +1326,12 @@ QUEUE_ECC_COUNT     a word 1 to 6 of a message that decodes with a single-bit   
 RATE_ECC_COUNT      a word of the visited record that decodes with a single-bit     v + 2, the write-back cycle of the
                     error and is used by the visit. Words that count as             visit at cycle v
                     uncorrectable (a wrong index, another readout's record, a
-                    stale record) and the words ignored by the first visits after
-                    the global reset do not count, nor do HM_STATUS reads. A
-                    visit that a monitor reset leaves without effect counts
-                    nothing, and the word is counted at the next visit that
-                    writes it back
+                    stale record) do not count. Nor do the words ignored by the
+                    first visits after the global reset, the count word at the
+                    first visit after a local reset, which restarts the count
+                    and overwrites it, and HM_STATUS reads. A visit that a
+                    monitor reset leaves without effect counts nothing, and the
+                    word is counted at the next visit that writes it back
 FLIGHT_ECC_COUNT    an entry that leaves the queue with a single-bit error, as it   t0 + L - 4
                     was stored in the cycle before it leaves. A flip of its
                     stored word counts whether it came while the entry waited

@@ -833,6 +833,28 @@ module tk_health_mon_tb;
                offset, rate_pulse_cycle);
   endtask
 
+  // Flip one bit of the count word of readout r and end a local reset before its visit. The
+  // first visit after the reset restarts the count and overwrites the word, so nothing counts.
+  task automatic fresh_count_ecc(int r);
+    int pulses_before;
+    read_enable = 0;
+    while (read_busy) step();
+    pulses_before = rate_pulses;
+    upset_rate(r, 0, 1);
+    apply_enable = 0;
+    local_rst = 1'b1;
+    run(16);
+    local_rst = 1'b0;
+    apply_enable = 1;
+    run(2 * SWEEP);
+    read_enable = 1;
+    if (rate_pulses != pulses_before)
+      fail($sformatf("readout %0d: %0d corrections for a count word restarted after a local reset",
+                     r, rate_pulses - pulses_before));
+    else
+      $display("  ok: readout %0d, count word restarted after a local reset, no correction", r);
+  endtask
+
   int seed;
   string test_name;
   bit masked_seen;
@@ -905,6 +927,11 @@ module tk_health_mon_tb;
       lost_visit_ecc(80, 1);
       run(WINDOW_CYCLES);
       lost_visit_ecc(150, 2);
+      run(WINDOW_CYCLES);
+      $display("phase 3: corrected count words at the first visit after a local reset");
+      fresh_count_ecc(61);
+      run(WINDOW_CYCLES);
+      fresh_count_ecc(170);
       run(WINDOW_CYCLES);
       $display("rate words corrected %0d for %0d single flips", rate_pulses, rate_singles);
       if (rate_pulses != rate_singles) fail("corrected rate words disagree with the single flips");
