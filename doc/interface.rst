@@ -893,7 +893,10 @@ low of at least two cycles restarts the high time. A single low cycle between
 high ones, which one upset of the readout's synchronizer gives, leaves the high
 time growing and a stuck readout stuck. Every cycle of a monitor reset, global
 or local, counts as high for this rule, so the first cycle after a reset is
-never a low cycle. A low in cycles v - 1 and v, with v a visit, makes v the low
+never a low cycle. Every cycle in which the input conditioner is in local reset
+or settling counts as high as well, because its reset clears the
+synchronizers. A conditioner reset therefore leaves a stuck readout stuck and
+masked. A low in cycles v - 1 and v, with v a visit, makes v the low
 cycle, and it restarts the high time at the next visit, not at v.
 
 The staged auto-mask bit of a readout is set when auto-mask is enabled, its

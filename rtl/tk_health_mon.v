@@ -11,6 +11,7 @@ module tk_health_mon #(
 
     input [2*N_TILES-1:0] ro_pulse_i,
     input [2*N_TILES-1:0] ro_level_i,
+    input cond_settle_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the sweep uses the time base modulo 512
     input [`TK_TIMEBASE_W-1:0] timebase_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -329,22 +330,23 @@ module tk_health_mon #(
       wire update = class_valid_reg && (class_idx_reg == ro) && !hm_rst;
 
       tk_health_ro u_ro (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .local_rst_i(local_rst_i),
-          .pulse_i    (ro_pulse_i[ro]),
-          .level_i    (ro_level_i[ro]),
-          .visit_i    (visit),
-          .update_i   (update),
-          .hot_i      (hot_new),
-          .dead_i     (dead_new),
-          .stuck_i    (stuck_new),
-          .pre_count_o(pre_count[PRE_W*ro+:PRE_W]),
-          .all_high_o (all_high[ro]),
-          .hot_o      (hot[ro]),
-          .dead_o     (dead[ro]),
-          .stuck_o    (stuck[ro]),
-          .mismatch_o (ro_mismatch[ro])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .local_rst_i (local_rst_i),
+          .pulse_i     (ro_pulse_i[ro]),
+          .level_i     (ro_level_i[ro]),
+          .level_hold_i(cond_settle_i),
+          .visit_i     (visit),
+          .update_i    (update),
+          .hot_i       (hot_new),
+          .dead_i      (dead_new),
+          .stuck_i     (stuck_new),
+          .pre_count_o (pre_count[PRE_W*ro+:PRE_W]),
+          .all_high_o  (all_high[ro]),
+          .hot_o       (hot[ro]),
+          .dead_o      (dead[ro]),
+          .stuck_o     (stuck[ro]),
+          .mismatch_o  (ro_mismatch[ro])
       );
 
       // Staged mask survives a local reset, like the active auto-mask

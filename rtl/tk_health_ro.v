@@ -7,6 +7,7 @@ module tk_health_ro (
 
     input pulse_i,
     input level_i,
+    input level_hold_i,
     input visit_i,
     input update_i,
     input hot_i,
@@ -39,8 +40,10 @@ module tk_health_ro (
   wire last_level = state_q[PRE_W+4];
 
   // Take a cycle as low only when the level was low in the cycle before as well, so a
-  // one-cycle low from a synchronizer upset does not restart the high time
-  wire level_high = level_i | last_level;
+  // one-cycle low from a synchronizer upset does not restart the high time. Hold the level
+  // high while the conditioner resets and settles, because its reset clears the synchronizers.
+  wire level_seen = level_i | level_hold_i;
+  wire level_high = level_seen | last_level;
 
   // Fold pulses between visits, the visit cycle's pulse starts the next sweep
   wire [PRE_W-1:0] pre_inc = (pre_count == PRE_MAX) ? PRE_MAX : pre_count + 8'd1;
@@ -64,7 +67,7 @@ module tk_health_ro (
   wire hot_next = update_i ? hot_i : hot;
   wire dead_next = update_i ? dead_i : dead;
   wire stuck_next = update_i ? stuck_i : stuck;
-  wire level_next = level_i | local_rst_i;
+  wire level_next = level_seen | local_rst_i;
 
   tk_tmr_reg #(
       .WIDTH      (STATE_W),

@@ -341,6 +341,7 @@ module tk_top #(
       .local_rst_i       (unit_rst[`TK_UNIT_HEALTH]),
       .ro_pulse_i        (ro_pulse),
       .ro_level_i        (ro_level),
+      .cond_settle_i     (unit_settle[`TK_UNIT_COND]),
       .timebase_i        (timebase),
       .time_tag_i        (time_tag),
       .cfg_window_i      (cfg_hm_window),

@@ -34,6 +34,7 @@ module tk_health_mon_tb;
   logic clk;
   logic rst_n = 1'b0;
   logic local_rst = 1'b0;
+  logic cond_settle = 1'b0;
   logic [N_RO-1:0] ro_pulse = '0;
   logic [N_RO-1:0] ro_level = '0;
   logic [15:0] timebase = '0;
@@ -77,6 +78,7 @@ module tk_health_mon_tb;
       .clk               (clk),
       .rst_n             (rst_n),
       .local_rst_i       (local_rst),
+      .cond_settle_i     (cond_settle),
       .ro_pulse_i        (ro_pulse),
       .ro_level_i        (ro_level),
       .timebase_i        (timebase),
@@ -180,6 +182,7 @@ module tk_health_mon_tb;
   bit level_stuck[N_RO];
   int level_low_left[N_RO];
   int low_ppm = 0;
+  int cond_age = -1;
   int pop_permille;
   bit apply_enable;
   int apply_delay;
@@ -362,11 +365,12 @@ module tk_health_mon_tb;
     end else begin
       if (phase < N_RO && n >= start_cycle + 1) model_visit(phase, n);
       model_classify(n);
-      // A cycle is low only after a low cycle before it, and reset cycles count as high
+      // A cycle is low only after a low cycle before it, and reset cycles of the monitor and
+      // the reset and settle cycles of the conditioner count as high
       for (int r = 0; r < N_RO; r++) begin
         bit level_high;
-        level_high = ro_level[r] || m_last_level[r];
-        m_last_level[r] = ro_level[r];
+        level_high = ro_level[r] || cond_settle || m_last_level[r];
+        m_last_level[r] = ro_level[r] || cond_settle;
         if (phase == r && n >= start_cycle + 1) begin
           m_pre[r] = int'(ro_pulse[r]);
           m_all_high[r] = level_high;
@@ -459,6 +463,15 @@ module tk_health_mon_tb;
     end
   endtask
 
+  // Conditioner local reset: 16 reset and 128 settle cycles, and the synchronizers cleared from
+  // the second reset cycle until two cycles after the reset, with no pulse meanwhile
+  localparam int COND_RESET = 16;
+  localparam int COND_SETTLE = 128;
+
+  function automatic bit cond_low();
+    return cond_age >= 1 && cond_age <= COND_RESET + 1;
+  endfunction
+
   // Pulse stimulus: targets per window for directed readouts, rates for the rest
   task automatic drive_readouts();
     for (int r = 0; r < N_RO; r++) begin
@@ -478,7 +491,13 @@ module tk_health_mon_tb;
       end else begin
         ro_level[r] = level_stuck[r] ? 1'b1 : p;
       end
+      if (cond_low()) begin
+        ro_pulse[r] = 1'b0;
+        ro_level[r] = 1'b0;
+      end
     end
+    cond_settle = cond_age >= 0;
+    if (cond_age >= 0) cond_age = (cond_age + 1 < COND_RESET + COND_SETTLE) ? cond_age + 1 : -1;
   endtask
 
   // Commit engine stand-in: apply a requested mask after a random delay
@@ -855,6 +874,27 @@ module tk_health_mon_tb;
       $display("  ok: readout %0d, count word restarted after a local reset, no correction", r);
   endtask
 
+  // Start a conditioner local reset in cycle v + offset, with v a visit of readout r, and check
+  // that the stuck readout stays stuck and masked until two sweeps after the settle time
+  task automatic cond_reset_stuck(int r, int offset);
+    longint visit;
+    bit lost;
+    while (((cycle + 1 - offset) % SWEEP + SWEEP) % SWEEP != r) step();
+    visit = cycle + 1 - offset;
+    cond_age = 0;
+    lost = 0;
+    for (int k = 0; k < COND_RESET + COND_SETTLE + 2 * SWEEP; k++) begin
+      step();
+      if (!stuck[r] || !ro_mask[r] || !u_dut.staged_reg[r]) lost = 1;
+    end
+    if (lost)
+      fail($sformatf("readout %0d, conditioner reset at visit %0d + %0d: stuck readout unmasked",
+                     r, visit, offset));
+    else
+      $display("  ok: readout %0d, conditioner reset at visit %0d + %0d, stayed stuck and masked", r,
+               visit, offset);
+  endtask
+
   int seed;
   string test_name;
   bit masked_seen;
@@ -935,6 +975,25 @@ module tk_health_mon_tb;
       run(WINDOW_CYCLES);
       $display("rate words corrected %0d for %0d single flips", rate_pulses, rate_singles);
       if (rate_pulses != rate_singles) fail("corrected rate words disagree with the single flips");
+      if (errors == 0) $display("PASS %s", test_name);
+      else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+      $finish;
+      wait (1'b0);
+    end
+
+    // Run the conditioner resets alone
+    if (test_name == "health_cond_reset") begin
+      $display("phase 2: conditioner local resets with a stuck-high auto-masked readout");
+      level_stuck[RO_STUCK] = 1;
+      for (int k = 0; k < 4 * WINDOW_CYCLES && !(ro_mask[RO_STUCK] && stuck[RO_STUCK]); k++) step();
+      expect_flag("stuck-high readout is masked", ro_mask[RO_STUCK], eff_mask(RO_STUCK), 1);
+      begin
+        int offsets[6] = '{-200, -17, -10, -1, 0, 1};
+        for (int k = 0; k < 6; k++) cond_reset_stuck(RO_STUCK, offsets[k]);
+      end
+      level_stuck[RO_STUCK] = 0;
+      run(2 * WINDOW_CYCLES);
+      expect_flag("released readout is not stuck", stuck[RO_STUCK], v_stuck[RO_STUCK], 0);
       if (errors == 0) $display("PASS %s", test_name);
       else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
       $finish;
