@@ -103,7 +103,7 @@ Unprotected flops
      - Yes
    * - HEALTH
      - Rate memory read register and the write and bypass data registers of its wrapper
-     - A flipped bit of a code word, corrected at the visit or at the HM_STATUS read, and counted in RATE_ECC_COUNT at a visit
+     - A flipped bit of a code word, corrected at the visit or at the HM_STATUS read, and counted in RATE_ECC_COUNT at the write-back of a visit
      - One sweep
      - Yes
    * - COINC
@@ -223,6 +223,9 @@ Each readout has a single two-flop synchronizer, and its upset acts on the
 block exactly as a one-cycle glitch on the readout would. The health monitor
 restarts a readout's high time only on a low of at least two cycles, so such a
 glitch on a stuck-high readout neither clears its stuck flag nor delays it.
+The reset and settle cycles of the conditioner count as high for the same
+rule, so a watchdog reset of the conditioner, which clears every synchronizer,
+leaves a stuck readout stuck and masked.
 
 The ``busy_i`` and ``pps_i`` synchronizers are three two-flop copies behind a
 bitwise vote (``tk_sync_vote``). One upset in any of their six flops is
