@@ -135,7 +135,7 @@ $(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus): test-tb_%_icarus: $(TB_I
 
 TB_WD_UNITS := cond link health coinc spike l1 l2 trigger cfg evt_out count
 TB_WD_CASES := $(addprefix local_reset_,$(TB_WD_UNITS)) $(addprefix stuck_,$(TB_WD_UNITS)) \
-	safe_mode evt_out_cut long_waits fault_log_full wd_period
+	safe_mode evt_out_cut long_waits fault_log_full wd_period spike_settle_hit
 
 # The stuck-state hooks of the units are compiled in where their files exist. A case
 # that needs a missing hook fails when it calls it.
@@ -187,7 +187,7 @@ $(addprefix test-tb_,$(TB_UPSET_CASES)): test-tb_%: $(BUILD)/model/%.stim
 # Single upsets into the persistent counters and neuron state, corrected-error counts and short lows
 TB_STATE_UPSET_CASES := upset_link_counters upset_coinc_period upset_spike_drop upset_membranes \
 	upset_neuron_datapath upset_tmr_mismatch upset_rate_write upset_log_walk upset_rate_ecc \
-	upset_flight_ecc stuck_short_lows
+	upset_flight_ecc upset_ecc_count stuck_short_lows upset_count_beat upset_count_adjacent
 
 TESTS += $(addprefix tb_,$(TB_STATE_UPSET_CASES))
 PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_STATE_UPSET_CASES)))
@@ -196,3 +196,14 @@ $(addprefix test-tb_,$(TB_STATE_UPSET_CASES)): test-tb_%: $(BUILD)/model/%.stim
 	@$(call tb_run,tb_$*,$*,)
 
 .PHONY: $(addprefix test-tb_,$(TB_STATE_UPSET_CASES))
+
+# Single upsets of the plain registers behind the weight write-back, the host read-back and the message queue
+TB_PLAIN_UPSET_CASES := upset_weight_writeback upset_queue_ecc
+
+TESTS += $(addprefix tb_,$(TB_PLAIN_UPSET_CASES))
+PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_PLAIN_UPSET_CASES)))
+
+$(addprefix test-tb_,$(TB_PLAIN_UPSET_CASES)): test-tb_%: $(BUILD)/model/%.stim
+	@$(call tb_run,tb_$*,$*,)
+
+.PHONY: $(addprefix test-tb_,$(TB_PLAIN_UPSET_CASES))

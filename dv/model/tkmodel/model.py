@@ -29,8 +29,8 @@ SETTLE = 128
 MSG_SLOTS = 4
 MSG_HEADER = 0xE5 << 24 | 1 << 20 | 8 << 8
 
-# CONFIG bit 31 flags an uncorrectable queued word. The testbench cannot reach
-# the message queue, so every message the model writes has it clear.
+# CONFIG bit 31 flags an uncorrectable queued word. No case flips two bits of
+# one queued word, so every message the model writes has it clear.
 QUEUE_UNCORR_BIT = 31
 QUEUE_UNCORR_CLEAR = 0
 
@@ -682,9 +682,10 @@ class Model:
         last_tick = self.horizon // TICK
         for k in range(last_tick + 1):
             tick_end = k * TICK + TICK - 1
+            # A held tick keeps its overflow flag, as every other flag
             if held(tick_end) or self.watchdog.neural_held(k):
                 layers.clear()
-                self.nn_flags[k] = 1 << 3
+                self.nn_flags[k] = (1 if k in self.overflow_ticks else 0) | 1 << 3
                 continue
             flags = 1 if k in self.overflow_ticks else 0
 

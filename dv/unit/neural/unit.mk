@@ -34,3 +34,83 @@ test-neural: $(BUILD)/neural/neural/Vtb_neural
 		exit 1
 
 .PHONY: test-neural
+
+# Pending count upsets of the spike encoder, against the bound of the upset table
+SPIKE_PEND_TESTS := spike_pend_upset
+TESTS += $(SPIKE_PEND_TESTS)
+
+SPIKE_PEND_RTL := rtl/tk_spike_enc.v rtl/tk_tmr_reg.v
+SPIKE_PEND_TB := dv/unit/neural/tb_spike_pend.sv
+
+$(BUILD)/neural/spike_pend/Vtb_spike_pend: $(SPIKE_PEND_RTL) $(SPIKE_PEND_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building spike_pend_upset in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_spike_pend --Mdir $(@D) \
+		-o Vtb_spike_pend -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(SPIKE_PEND_RTL) $(SPIKE_PEND_TB) \
+		> $(@D).build.log 2>&1 || (tail -n 30 $(@D).build.log; echo "FAIL spike_pend_upset: build"; exit 1)
+
+test-spike_pend_upset: $(BUILD)/neural/spike_pend/Vtb_spike_pend
+	@rm -f $(BUILD)/neural/spike_pend_upset.rc
+	@{ $(BUILD)/neural/spike_pend/Vtb_spike_pend $(call cov_file,spike_pend_upset); \
+		echo $$? > $(BUILD)/neural/spike_pend_upset.rc; } 2>&1 | tee $(BUILD)/neural/spike_pend_upset.run.log
+	@status=$$(cat $(BUILD)/neural/spike_pend_upset.rc); \
+		last=$$(grep -E '^(PASS|FAIL) spike_pend_upset' $(BUILD)/neural/spike_pend_upset.run.log | tail -n 1); \
+		if [ "$$last" = "PASS spike_pend_upset" ] && [ "$$status" = 0 ]; then exit 0; fi; \
+		[ -n "$$last" ] || echo "FAIL spike_pend_upset: simulator ended without a verdict (exit $$status)"; \
+		exit 1
+
+.PHONY: test-spike_pend_upset
+
+# Upsets of the layer-2 pair register, against the bound of the upset table
+OUT_PAIR_TESTS := neuron_out_pair_upset
+TESTS += $(OUT_PAIR_TESTS)
+
+OUT_PAIR_RTL := rtl/tk_neuron_out.v rtl/tk_neuron_bank.v rtl/tk_neuron_update.v rtl/tk_secded_enc.v \
+	rtl/tk_secded_dec.v rtl/tk_tmr_reg.v rtl/tk_ram_sp.v dv/models/RM_IHPSG13_1P_64x64_c2_bm_bist.v
+OUT_PAIR_TB := dv/unit/neural/tb_neuron_out_pair.sv
+
+$(BUILD)/neural/out_pair/Vtb_neuron_out_pair: $(OUT_PAIR_RTL) $(OUT_PAIR_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building neuron_out_pair_upset in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_neuron_out_pair \
+		--Mdir $(@D) -o Vtb_neuron_out_pair -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(OUT_PAIR_RTL) \
+		$(OUT_PAIR_TB) > $(@D).build.log 2>&1 \
+		|| (tail -n 30 $(@D).build.log; echo "FAIL neuron_out_pair_upset: build"; exit 1)
+
+test-neuron_out_pair_upset: $(BUILD)/neural/out_pair/Vtb_neuron_out_pair
+	@rm -f $(BUILD)/neural/neuron_out_pair_upset.rc
+	@{ $(BUILD)/neural/out_pair/Vtb_neuron_out_pair $(call cov_file,neuron_out_pair_upset); \
+		echo $$? > $(BUILD)/neural/neuron_out_pair_upset.rc; } 2>&1 | tee $(BUILD)/neural/neuron_out_pair_upset.run.log
+	@status=$$(cat $(BUILD)/neural/neuron_out_pair_upset.rc); \
+		last=$$(grep -E '^(PASS|FAIL) neuron_out_pair_upset' $(BUILD)/neural/neuron_out_pair_upset.run.log | tail -n 1); \
+		if [ "$$last" = "PASS neuron_out_pair_upset" ] && [ "$$status" = 0 ]; then exit 0; fi; \
+		[ -n "$$last" ] || echo "FAIL neuron_out_pair_upset: simulator ended without a verdict (exit $$status)"; \
+		exit 1
+
+.PHONY: test-neuron_out_pair_upset
+
+# Correction counts of the layer-2 weight scrub when the write-back meets a host write or a local reset
+OUT_SCRUB_TESTS := neuron_out_scrub_count
+TESTS += $(OUT_SCRUB_TESTS)
+
+OUT_SCRUB_TB := dv/unit/neural/tb_neuron_out_scrub.sv
+
+$(BUILD)/neural/out_scrub/Vtb_neuron_out_scrub: $(OUT_PAIR_RTL) $(OUT_SCRUB_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building neuron_out_scrub_count in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl --top-module tb_neuron_out_scrub \
+		--Mdir $(@D) -o Vtb_neuron_out_scrub -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) $(OUT_PAIR_RTL) \
+		$(OUT_SCRUB_TB) > $(@D).build.log 2>&1 \
+		|| (tail -n 30 $(@D).build.log; echo "FAIL neuron_out_scrub_count: build"; exit 1)
+
+test-neuron_out_scrub_count: $(BUILD)/neural/out_scrub/Vtb_neuron_out_scrub
+	@rm -f $(BUILD)/neural/neuron_out_scrub_count.rc
+	@{ $(BUILD)/neural/out_scrub/Vtb_neuron_out_scrub $(call cov_file,neuron_out_scrub_count); \
+		echo $$? > $(BUILD)/neural/neuron_out_scrub_count.rc; } 2>&1 | tee $(BUILD)/neural/neuron_out_scrub_count.run.log
+	@status=$$(cat $(BUILD)/neural/neuron_out_scrub_count.rc); \
+		last=$$(grep -E '^(PASS|FAIL) neuron_out_scrub_count' $(BUILD)/neural/neuron_out_scrub_count.run.log | tail -n 1); \
+		if [ "$$last" = "PASS neuron_out_scrub_count" ] && [ "$$status" = 0 ]; then exit 0; fi; \
+		[ -n "$$last" ] || echo "FAIL neuron_out_scrub_count: simulator ended without a verdict (exit $$status)"; \
+		exit 1
+
+.PHONY: test-neuron_out_scrub_count
