@@ -278,18 +278,18 @@ finding is open and stands in the known issues.
    * - 35
      - A HEALTH local reset that starts in the cycle of a visit, or one or two cycles after it, leaves that visit without effect, so the rate word it read is not written back. The visit still counts a corrected word in RATE_ECC_COUNT, and the first visit after the reset counts the same word again, so one upset counts two.
      - Low
-     - Open. Count the corrections with the write-back of the visit (cycle v + 2), which the reset already drops, and give that cycle in Corrected memory errors.
-     - health_rate_reset_ecc (one flip of a last count, resets at v, v + 1 and v + 2, fails with two corrections for each flip)
+     - The corrections of a visit travel with it and are counted with its write-back (cycle v + 2), which the reset already drops. Corrected memory errors gives v + 2 as the count cycle.
+     - health_rate_reset_ecc (one flip of a last count, resets at v, v + 1 and v + 2, one correction for each flip)
    * - 36
      - The first visit after a HEALTH local reset restarts the window count and does not use the stored count word, yet a corrected count word is counted in RATE_ECC_COUNT. The specification exempts only the words of the first visits after the global reset, so it does not say whether this correction counts.
      - Low
-     - Open. State the rule in Corrected memory errors.
-     - None, because there is no expected value until the specification gives one
+     - Corrected memory errors leaves the count word of the first visit after a local reset uncounted, because that visit overwrites it without using it, and the monitor follows.
+     - health_rate_reset_ecc (one flip of a count word before the first visit after a local reset, no correction)
    * - 37
      - A COND local reset clears the synchronizers, so every readout reads low for the reset and two more cycles. That low restarts the high time of every stuck-high readout, its stuck flag clears at the next visit, and the next mask update removes its auto-mask until the high time reaches HM_STUCK again (9,600 cycles at the reset value). With HM_DEAD_ON at its reset value of 0 nothing else keeps the readout masked, and in AND mode its tile then has no veto. Row 22 removed the same effect for a HEALTH local reset.
      - Medium
-     - Open. Count every cycle in which COND is in local reset or settling as high for the stuck rule, as the monitor's own reset cycles are.
-     - None. The reference model refuses a readout that is high within 24 cycles of a conditioner reset, so no top-level case reaches it
+     - Every cycle in which COND is in local reset or settling counts as high for the stuck rule, as the monitor's own reset cycles do. The conditioner's settle flag reaches every level tracker of the monitor.
+     - health_cond_reset (conditioner resets at six phases around the visit of a stuck-high masked readout, which stays stuck and masked). No top-level case, because the reference model refuses a readout that is high within 24 cycles of a conditioner reset
    * - 38
      - The pulse and count triplets of the corrected-error counts (UPSET_COUNT group 11) were flipped by no test, and the model's upset scopes had no entry that names them, so a top-level case could not place such an upset.
      - Low
