@@ -894,7 +894,10 @@ low of at least two cycles restarts the high time. A single low cycle between
 high ones, which one upset of the readout's synchronizer gives, leaves the high
 time growing and a stuck readout stuck. Every cycle of a monitor reset, global
 or local, counts as high for this rule, so the first cycle after a reset is
-never a low cycle. A low in cycles v - 1 and v, with v a visit, makes v the low
+never a low cycle. Every cycle in which the input conditioner is in local reset
+or settling counts as high as well, because its reset clears the
+synchronizers. A conditioner reset therefore leaves a stuck readout stuck and
+masked. A low in cycles v - 1 and v, with v a visit, makes v the low
 cycle, and it restarts the high time at the next visit, not at v.
 
 The staged auto-mask bit of a readout is set when auto-mask is enabled, its
@@ -1324,11 +1327,15 @@ Count               A correction is                                             
 QUEUE_ECC_COUNT     a word 1 to 6 of a message that decodes with a single-bit       the cycle before the word is first
                     error as it is loaded into the output register. Each load       on TDATA
                     counts, so a message resent with RETRY counts its words again
-RATE_ECC_COUNT      a word of the visited record that decodes with a single-bit     the visit cycle v
-                    error and is used by the visit. Words that count as
+RATE_ECC_COUNT      a word of the visited record that decodes with a single-bit     v + 2, the write-back cycle of the
+                    error and is used by the visit. Words that count as             visit at cycle v
                     uncorrectable (a wrong index, another readout's record, a
-                    stale record) and the words ignored by the first visits after
-                    the global reset do not count, nor do HM_STATUS reads
+                    stale record) do not count. Nor do the words ignored by the
+                    first visits after the global reset, the count word at the
+                    first visit after a local reset, which restarts the count
+                    and overwrites it, and HM_STATUS reads. A visit that a
+                    monitor reset leaves without effect counts nothing, and the
+                    word is counted at the next visit that writes it back
 FLIGHT_ECC_COUNT    an entry that leaves the queue with a single-bit error, as it   t0 + L - 4
                     was stored in the cycle before it leaves. A flip of its
                     stored word counts whether it came while the entry waited

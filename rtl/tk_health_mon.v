@@ -11,6 +11,7 @@ module tk_health_mon #(
 
     input [2*N_TILES-1:0] ro_pulse_i,
     input [2*N_TILES-1:0] ro_level_i,
+    input cond_settle_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the sweep uses the time base modulo 512
     input [`TK_TIMEBASE_W-1:0] timebase_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -288,12 +289,6 @@ module tk_health_mon #(
       .mismatch_o  (rate_mismatch)
   );
 
-  // Count the words that a visit corrects and uses, as the add stage judges them
-  wire visit_cold = init_visit && !warm;
-  wire visit_stale = dec_stale && !init_visit;
-
-  assign rate_corrected_o = {3{visit_reg && !visit_cold && !visit_stale}} & dec_single & ~dec_double;
-
   // Register read data, triplicated
   wire [RATE_W-1:0] read_data;
   wire read_mismatch;
@@ -335,22 +330,23 @@ module tk_health_mon #(
       wire update = class_valid_reg && (class_idx_reg == ro) && !hm_rst;
 
       tk_health_ro u_ro (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .local_rst_i(local_rst_i),
-          .pulse_i    (ro_pulse_i[ro]),
-          .level_i    (ro_level_i[ro]),
-          .visit_i    (visit),
-          .update_i   (update),
-          .hot_i      (hot_new),
-          .dead_i     (dead_new),
-          .stuck_i    (stuck_new),
-          .pre_count_o(pre_count[PRE_W*ro+:PRE_W]),
-          .all_high_o (all_high[ro]),
-          .hot_o      (hot[ro]),
-          .dead_o     (dead[ro]),
-          .stuck_o    (stuck[ro]),
-          .mismatch_o (ro_mismatch[ro])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .local_rst_i (local_rst_i),
+          .pulse_i     (ro_pulse_i[ro]),
+          .level_i     (ro_level_i[ro]),
+          .level_hold_i(cond_settle_i),
+          .visit_i     (visit),
+          .update_i    (update),
+          .hot_i       (hot_new),
+          .dead_i      (dead_new),
+          .stuck_i     (stuck_new),
+          .pre_count_o (pre_count[PRE_W*ro+:PRE_W]),
+          .all_high_o  (all_high[ro]),
+          .hot_o       (hot[ro]),
+          .dead_o      (dead[ro]),
+          .stuck_o     (stuck[ro]),
+          .mismatch_o  (ro_mismatch[ro])
       );
 
       // Staged mask survives a local reset, like the active auto-mask
@@ -422,7 +418,8 @@ module tk_health_mon #(
   localparam AD_HIGH = AD_PREV_LAST + RATE_W;
   localparam AD_DOUBLE = AD_HIGH + HIGH_W;
   localparam AD_STALE = AD_DOUBLE + 3;
-  localparam ADD_W = AD_STALE + 1;
+  localparam AD_SINGLE = AD_STALE + 1;
+  localparam ADD_W = AD_SINGLE + 3;
 
   wire [ADD_W-1:0] add_q;
   wire add_mismatch;
@@ -434,6 +431,7 @@ module tk_health_mon #(
       .rst_n(rst_n),
       .load_i(visit_reg),
       .d_i({
+        dec_single,
         dec_stale,
         dec_double,
         dec_high,
@@ -476,6 +474,7 @@ module tk_health_mon #(
   wire [HIGH_W-1:0] word_high = add_q[AD_HIGH+:HIGH_W];
   wire [2:0] word_double = add_q[AD_DOUBLE+:3];
   wire word_stale = add_q[AD_STALE];
+  wire [2:0] word_single = add_q[AD_SINGLE+:3];
 
   // The first visits after the global reset ignore the words, which were never written
   // A stale record is expected only at the first visit after a local reset, whose last visit
@@ -486,6 +485,11 @@ module tk_health_mon #(
   wire last_bad = (word_double[1] || record_stale) && !add_cold;
   wire high_bad = (word_double[2] || record_stale) && !add_cold;
   wire count_restart = add_fresh_reg || count_bad;
+
+  // Keep the words that the visit corrects and uses, for the count at their write-back. The
+  // first visit after a reset restarts the count, so its count word is not used.
+  wire [2:0] add_used = {!add_cold, !add_cold, !add_fresh_reg} & {3{!record_stale}};
+  wire [2:0] add_corrected = add_used & word_single & ~word_double;
 
   // Add the pre-count to the window count, step the high time. Split the
   // saturating add at the pre-count width, so the low carry only selects the
@@ -555,7 +559,8 @@ module tk_health_mon #(
   localparam CL_ENABLE = CL_OVERRIDE + OVR_W;
   localparam CL_LAST = CL_ENABLE + 1;
   localparam CL_TIME = CL_LAST + 1;
-  localparam CLASS_W = CL_TIME + TAG_W;
+  localparam CL_CORRECTED = CL_TIME + TAG_W;
+  localparam CLASS_W = CL_CORRECTED + 3;
 
   wire [CLASS_W-1:0] class_q;
   wire class_mismatch;
@@ -567,6 +572,7 @@ module tk_health_mon #(
       .rst_n(rst_n),
       .load_i(add_valid_reg),
       .d_i({
+        add_corrected,
         add_time_reg,
         add_last_reg,
         add_enable_reg,
@@ -596,6 +602,7 @@ module tk_health_mon #(
   wire class_enable_reg = class_q[CL_ENABLE];
   wire class_last_reg = class_q[CL_LAST];
   wire [TAG_W-1:0] class_time_reg = class_q[CL_TIME+:TAG_W];
+  wire [2:0] class_corrected_reg = class_q[CL_CORRECTED+:3];
 
   // Classify: hot at once, hot-off and dead at the ends of complete windows, stuck every visit
   wire hot_on_hit = class_count_reg >= cfg_hot_on_i;
@@ -625,6 +632,9 @@ module tk_health_mon #(
   assign wr_last = class_last_reg ? class_count_reg : class_prev_last_reg;
   assign wr_high = class_high_reg;
   assign ram_wr_en = class_valid_reg && !hm_rst;
+
+  // Count a corrected word with its write-back, so a visit voided by a reset counts nothing
+  assign rate_corrected_o = {3{ram_wr_en}} & class_corrected_reg;
 
   // Stage valids and the heartbeat, triplicated. A lost beat must not meet a short WD_TIMEOUT.
   wire [2:0] valid_q;

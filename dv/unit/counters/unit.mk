@@ -42,13 +42,6 @@ $(COUNTERS_BEAT_SIM): $(COUNTERS_RTL) $(COUNTERS_BEAT_TB) rtl/tk_defs.vh
 		> $(@D).build.log 2>&1 || (tail -n 30 $(@D).build.log; echo "FAIL counters_beat_upset: build"; exit 1)
 
 test-counters_beat_upset: $(COUNTERS_BEAT_SIM)
-	@rm -f $(BUILD)/counters/counters_beat_upset.rc
-	@{ $(COUNTERS_BEAT_SIM) $(call cov_file,counters_beat_upset); \
-		echo $$? > $(BUILD)/counters/counters_beat_upset.rc; } 2>&1 | tee $(BUILD)/counters/counters_beat_upset.run.log
-	@status=$$(cat $(BUILD)/counters/counters_beat_upset.rc); \
-		last=$$(grep -E '^(PASS|FAIL) counters_beat_upset' $(BUILD)/counters/counters_beat_upset.run.log | tail -n 1); \
-		if [ "$$last" = "PASS counters_beat_upset" ] && [ "$$status" = 0 ]; then exit 0; fi; \
-		[ -n "$$last" ] || echo "FAIL counters_beat_upset: simulator ended without a verdict (exit $$status)"; \
-		exit 1
+	$(call unit_run,counters_beat_upset,$(BUILD)/counters/counters_beat_upset.run.log,$(COUNTERS_BEAT_SIM) $(call cov_file,counters_beat_upset))
 
 .PHONY: test-counters_beat_upset

@@ -105,13 +105,6 @@ $(BUILD)/neural/out_mismatch/Vtb_neuron_out_mismatch: $(OUT_PAIR_RTL) $(OUT_MISM
 		|| (tail -n 30 $(@D).build.log; echo "FAIL neuron_out_mismatch: build"; exit 1)
 
 test-neuron_out_mismatch: $(BUILD)/neural/out_mismatch/Vtb_neuron_out_mismatch
-	@rm -f $(BUILD)/neural/neuron_out_mismatch.rc
-	@{ $(BUILD)/neural/out_mismatch/Vtb_neuron_out_mismatch $(call cov_file,neuron_out_mismatch); \
-		echo $$? > $(BUILD)/neural/neuron_out_mismatch.rc; } 2>&1 | tee $(BUILD)/neural/neuron_out_mismatch.run.log
-	@status=$$(cat $(BUILD)/neural/neuron_out_mismatch.rc); \
-		last=$$(grep -E '^(PASS|FAIL) neuron_out_mismatch' $(BUILD)/neural/neuron_out_mismatch.run.log | tail -n 1); \
-		if [ "$$last" = "PASS neuron_out_mismatch" ] && [ "$$status" = 0 ]; then exit 0; fi; \
-		[ -n "$$last" ] || echo "FAIL neuron_out_mismatch: simulator ended without a verdict (exit $$status)"; \
-		exit 1
+	$(call unit_run,neuron_out_mismatch,$(BUILD)/neural/neuron_out_mismatch.run.log,$(BUILD)/neural/out_mismatch/Vtb_neuron_out_mismatch $(call cov_file,neuron_out_mismatch))
 
 .PHONY: test-neuron_out_mismatch
