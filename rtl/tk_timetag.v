@@ -64,27 +64,6 @@ module tk_timetag (
   reg early;
   reg step;
 
-  // Compare two registered values with a balanced tree
-  function automatic at_least;
-    input [WIDE_W-1:0] a;
-    input [WIDE_W-1:0] b;
-    reg [WIDE_W-1:0] greater;
-    reg [WIDE_W-1:0] equal;
-    integer stride;
-    integer k;
-    begin
-      greater = a & ~b;
-      equal   = ~(a ^ b);
-      for (stride = 1; stride < WIDE_W; stride = stride * 2) begin
-        for (k = 0; k + stride < WIDE_W; k = k + 2 * stride) begin
-          greater[k] = greater[k+stride] | (equal[k+stride] & greater[k]);
-          equal[k]   = equal[k+stride] & equal[k];
-        end
-      end
-      at_least = greater[0] | equal[0];
-    end
-  endfunction
-
   // Hold a local copy of the configuration ahead of the limit adders. It is
   // reloaded in every cycle, and reset to the reset configuration so that the
   // limits are right from the first cycle after reset.
@@ -131,7 +110,6 @@ module tk_timetag (
   // otherwise rebuilds each sum as a ripple chain that misses the clock.
   localparam ADDS = 12;
   localparam LEVELS = $clog2(WIDE_W);
-  localparam TREE_W = WIDE_W * (LEVELS + 1);
 
   wire [ADDS*WIDE_W-1:0] add_a;
   wire [ADDS*WIDE_W-1:0] add_b;
@@ -148,37 +126,50 @@ module tk_timetag (
       wire [WIDE_W-1:0] b = add_b[add*WIDE_W+:WIDE_W];
       wire carry_in = add_carry[add];
       wire [WIDE_W-1:0] half_sum = a ^ b;
-      /* verilator lint_off UNUSEDSIGNAL */  // the last level of propagate and the top carry are not needed
-      (* keep *)
-      wire [TREE_W-1:0] generate_tree;
-      (* keep *)
-      wire [TREE_W-1:0] propagate_tree;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [WIDE_W-1:0] carry;
 
-      // Fold the carry in into the generate of bit 0
-      assign generate_tree[WIDE_W-1:0] = {
-        a[WIDE_W-1:1] & b[WIDE_W-1:1], (a[0] & b[0]) | (half_sum[0] & carry_in)
-      };
-      assign propagate_tree[WIDE_W-1:0] = half_sum;
-
-      // Join each position with the one 2^level below it
-      for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+      // Join each position with the one 2^(level-1) below it. Each node is a
+      // net of its own, because a simulator wakes every reader of a vector
+      // when any one of its bits changes.
+      for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
         for (position = 0; position < WIDE_W; position = position + 1) begin : g_position
-          localparam HERE = level * WIDE_W + position;
-          localparam NEXT = HERE + WIDE_W;
-          if (position >= (1 << level)) begin : g_join
-            assign generate_tree[NEXT] = generate_tree[HERE] |
-                (propagate_tree[HERE] & generate_tree[HERE-(1<<level)]);
-            assign propagate_tree[NEXT] = propagate_tree[HERE] & propagate_tree[HERE-(1<<level)];
+          localparam LOW = position - (1 << level) / 2;
+          /* verilator lint_off UNUSEDSIGNAL */  // the last level of propagate and the top carry are not needed
+          (* keep *)
+          wire generate_bit;
+          (* keep *)
+          wire propagate_bit;
+          /* verilator lint_on UNUSEDSIGNAL */
+
+          if (level == 0 && position == 0) begin : g_carry_in
+            // Fold the carry in into the generate of bit 0
+            assign generate_bit  = (a[0] & b[0]) | (half_sum[0] & carry_in);
+            assign propagate_bit = half_sum[0];
+          end else if (level == 0) begin : g_input
+            assign generate_bit  = a[position] & b[position];
+            assign propagate_bit = half_sum[position];
+          end else if (LOW >= 0) begin : g_join
+            assign generate_bit = g_level[level-1].g_position[position].generate_bit |
+                (g_level[level-1].g_position[position].propagate_bit &
+                 g_level[level-1].g_position[LOW].generate_bit);
+            assign propagate_bit = g_level[level-1].g_position[position].propagate_bit &
+                g_level[level-1].g_position[LOW].propagate_bit;
           end else begin : g_pass
-            assign generate_tree[NEXT]  = generate_tree[HERE];
-            assign propagate_tree[NEXT] = propagate_tree[HERE];
+            assign generate_bit  = g_level[level-1].g_position[position].generate_bit;
+            assign propagate_bit = g_level[level-1].g_position[position].propagate_bit;
+          end
+
+          // Take the carry into the next bit from the last level
+          if (level == LEVELS && position == 0) begin : g_carry_low
+            assign carry[0] = carry_in;
+          end
+          if (level == LEVELS && position < WIDE_W - 1) begin : g_carry
+            assign carry[position+1] = generate_bit;
           end
         end
       end
 
-      assign add_sum[add*WIDE_W+:WIDE_W] = half_sum ^
-          {generate_tree[LEVELS*WIDE_W+:WIDE_W-1], carry_in};
+      assign add_sum[add*WIDE_W+:WIDE_W] = half_sum ^ carry;
     end
   endgenerate
 
@@ -285,14 +276,94 @@ module tk_timetag (
   wire spacing_legal;
   wire spacing_ok = spacing_seen && spacing_legal && !local_rst_i && flags[1] && flags[0];
 
-  // Flags of the restart candidates, c = 1 with spacing 0
+  // Compare registered values with balanced trees, one per compare. Each node
+  // is a net of its own, as in the adders.
+  localparam COMPARES = 13;
+
+  wire [COMPARES*WIDE_W-1:0] compare_a;
+  wire [COMPARES*WIDE_W-1:0] compare_b;
+  wire [COMPARES-1:0] at_least;
+
+  genvar compare;
+  genvar stage;
+  genvar node;
+
+  generate
+    for (compare = 0; compare < COMPARES; compare = compare + 1) begin : g_compare
+      wire [WIDE_W-1:0] a = compare_a[compare*WIDE_W+:WIDE_W];
+      wire [WIDE_W-1:0] b = compare_b[compare*WIDE_W+:WIDE_W];
+
+      // Join each node with the one 2^(stage-1) above it
+      for (stage = 0; stage <= LEVELS; stage = stage + 1) begin : g_stage
+        for (node = 0; node < WIDE_W; node = node + (1 << stage)) begin : g_node
+          localparam HIGH = node + (1 << stage) / 2;
+          wire greater_bit;
+          wire equal_bit;
+
+          if (stage == 0) begin : g_input
+            assign greater_bit = a[node] & ~b[node];
+            assign equal_bit   = ~(a[node] ^ b[node]);
+          end else if (HIGH < WIDE_W) begin : g_join
+            assign greater_bit = g_stage[stage-1].g_node[HIGH].greater_bit |
+                (g_stage[stage-1].g_node[HIGH].equal_bit & g_stage[stage-1].g_node[node].greater_bit);
+            assign equal_bit = g_stage[stage-1].g_node[HIGH].equal_bit &
+                g_stage[stage-1].g_node[node].equal_bit;
+          end else begin : g_pass
+            assign greater_bit = g_stage[stage-1].g_node[node].greater_bit;
+            assign equal_bit   = g_stage[stage-1].g_node[node].equal_bit;
+          end
+        end
+      end
+
+      assign at_least[compare] = g_stage[LEVELS].g_node[0].greater_bit |
+          g_stage[LEVELS].g_node[0].equal_bit;
+    end
+  endgenerate
+
+  // Compare the restart candidates, c = 1 with spacing 0
+  assign compare_a[0*WIDE_W+:WIDE_W]  = ONE;
+  assign compare_b[0*WIDE_W+:WIDE_W]  = period_min;
+
+  assign compare_a[1*WIDE_W+:WIDE_W]  = period_max;
+  assign compare_b[1*WIDE_W+:WIDE_W]  = ONE;
+
+  assign compare_a[2*WIDE_W+:WIDE_W]  = ONE;
+  assign compare_b[2*WIDE_W+:WIDE_W]  = nominal;
+
+  assign compare_a[3*WIDE_W+:WIDE_W]  = ONE;
+  assign compare_b[3*WIDE_W+:WIDE_W]  = half_period;
+
+  assign compare_a[4*WIDE_W+:WIDE_W]  = ZERO;
+  assign compare_b[4*WIDE_W+:WIDE_W]  = period_min;
+
+  // Compare the counting candidates, c + 1 and spacing + 1
+  assign compare_a[5*WIDE_W+:WIDE_W]  = count;
+  assign compare_b[5*WIDE_W+:WIDE_W]  = period_min_less_one;
+
+  assign compare_a[6*WIDE_W+:WIDE_W]  = count;
+  assign compare_b[6*WIDE_W+:WIDE_W]  = period_max;
+
+  assign compare_a[7*WIDE_W+:WIDE_W]  = count;
+  assign compare_b[7*WIDE_W+:WIDE_W]  = nominal_less_one;
+
+  assign compare_a[8*WIDE_W+:WIDE_W]  = count;
+  assign compare_b[8*WIDE_W+:WIDE_W]  = half_less_one;
+
+  assign compare_a[9*WIDE_W+:WIDE_W]  = count;
+  assign compare_b[9*WIDE_W+:WIDE_W]  = wrap_nominal;
+
+  assign compare_a[10*WIDE_W+:WIDE_W] = count;
+  assign compare_b[10*WIDE_W+:WIDE_W] = wrap_half;
+
+  assign compare_a[11*WIDE_W+:WIDE_W] = spacing;
+  assign compare_b[11*WIDE_W+:WIDE_W] = period_min_less_one;
+
+  assign compare_a[12*WIDE_W+:WIDE_W] = spacing;
+  assign compare_b[12*WIDE_W+:WIDE_W] = period_max;
+
+  // Flags of the restart candidates
   wire [FLAG_W-1:0] flags_restart = {
-    at_least(ONE, period_min),
-    !at_least(period_max, ONE),
-    at_least(ONE, nominal),
-    at_least(ONE, half_period),
-    at_least(ZERO, period_min),
-    1'b1
+    at_least[0], !at_least[1], at_least[2], at_least[3], at_least[4], 1'b1
   };
 
   // Flags of the first cycle after reset, from the reset limits
@@ -300,20 +371,11 @@ module tk_timetag (
     RESET_MIN <= ONE, RESET_MAX == ZERO, RESET_N <= ONE, RESET_HALF <= ONE, RESET_MIN == ZERO, 1'b1
   };
 
-  // Flags of the counting candidates, c + 1 and spacing + 1
-  wire [3:0] flags_count = {
-    at_least(count, period_min_less_one),
-    at_least(count, period_max),
-    at_least(count, nominal_less_one),
-    at_least(count, half_less_one)
-  };
-  wire [1:0] flags_wrap = {at_least(count, wrap_nominal), at_least(count, wrap_half)};
-  wire [1:0] flags_spacing = (&spacing) ? flags[1:0] : {at_least(
-      spacing, period_min_less_one
-  ), !at_least(
-      spacing, period_max
-  )};
-  wire [1:0] flags_spacing_one = {at_least(ONE, period_min), at_least(period_max, ONE)};
+  // Flags of the counting candidates
+  wire [3:0] flags_count = {at_least[5], at_least[6], at_least[7], at_least[8]};
+  wire [1:0] flags_wrap = {at_least[9], at_least[10]};
+  wire [1:0] flags_spacing = (&spacing) ? flags[1:0] : {at_least[11], !at_least[12]};
+  wire [1:0] flags_spacing_one = {at_least[0], at_least[1]};
 
   tk_tmr_reg #(
       .WIDTH(FLAG_W),
