@@ -29,16 +29,26 @@ module tk_tmr_reg #(
   // Load new data or refresh with the vote
   assign copy_next = load_i ? d_i : vote;
 
-  // Load the three copies in one process. An event-driven simulator pays for
-  // every process it wakes, and the block holds thousands of triplets.
   always @(posedge clk) begin
     if (!rst_n) begin
       copy0_reg <= RESET_VALUE;
-      copy1_reg <= RESET_VALUE;
-      copy2_reg <= RESET_VALUE;
     end else begin
       copy0_reg <= copy_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy1_reg <= RESET_VALUE;
+    end else begin
       copy1_reg <= copy_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy2_reg <= RESET_VALUE;
+    end else begin
       copy2_reg <= copy_next;
     end
   end
