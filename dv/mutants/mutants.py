@@ -316,6 +316,32 @@ def equivalence_script(ident):
     return None
 
 
+def proof_limit(ident):
+    """Time limit of a row's miter proof in seconds, 0 for a row without one."""
+    if equivalence_script(ident) != ".miter":
+        return 0
+    with open(os.path.join(HERE, "equiv", ident + ".miter"), encoding="utf-8") as handle:
+        for line in handle:
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 2 and fields[0] == "timeout":
+                return int(fields[1])
+    return 600
+
+
+def schedule(rows):
+    """Proofs first, the longest time limit first, since they need no simulator
+    build and the longest one sets the length of the run. Then the simulated rows,
+    those of one test next to each other, so that a copy finds the C++ of the
+    testbench and of the unchanged modules in the compiler cache of the one
+    before it."""
+    tests = []
+    for row in rows:
+        if row["test"] not in tests:
+            tests.append(row["test"])
+    return sorted(rows, key=lambda row: (equivalence_script(row["id"]) is None,
+                                         -proof_limit(row["id"]), tests.index(row["test"])))
+
+
 def run_one(row, work, timeout):
     """Return the row's result and its detail."""
     lines = read_lines(row["file"])
@@ -354,10 +380,11 @@ def run_one(row, work, timeout):
     if lint.returncode != 0 and "syntax error" in (lint.stdout + lint.stderr):
         return "no build", "syntax error in the mutated line"
 
-    # Run each named test; the first one that kills the mutant ends the row
+    # Run each named test without coverage, which no report reads from a copy.
+    # The first test that kills the mutant ends the row.
     for test in row["test"].split(","):
         try:
-            proc = run_group(["make", "--no-print-directory", "test-" + test,
+            proc = run_group(["make", "--no-print-directory", "test-" + test, "COVERAGE=0",
                               "BUILD=" + os.path.join(dest, "build")], dest, timeout)
         except subprocess.TimeoutExpired:
             return "error", "%s: wall-clock time-out after %d s" % (test, timeout)
@@ -404,8 +431,7 @@ def run(args):
     rows = [row for row in read_table() if not args.ci or row["unit"] in ci_units]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
-    # Start the proofs first, since they need no simulator build
-    rows.sort(key=lambda row: equivalence_script(row["id"]) is None)
+    rows = schedule(rows)
     work = os.path.join(ROOT, args.build, "mutants")
     os.makedirs(work, exist_ok=True)
     print("mutants: running %d of the table's %d rows, %d at a time" % (
@@ -420,7 +446,7 @@ def run(args):
         if not reason:
             problems.append("the waiver of %s gives no reason" % ident)
 
-    # Share the compiler cache of the main build, so a copy recompiles only the
+    # Share one compiler cache between the copies, so a copy recompiles only the
     # C++ that its mutated line changes
     if shutil.which("ccache"):
         os.environ.setdefault("OBJCACHE", "ccache")
