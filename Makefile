@@ -32,11 +32,15 @@ cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/$(1
 
 # Create the data folder up front, since a simulator that cannot write its
 # coverage file fails the test. Write the coverage exclusions as a Verilator
-# file on every run, so that its line numbers follow the sources.
+# file on every run, so that its line numbers follow the sources. The runs that
+# make test starts skip the write (COV_VLT_WRITTEN), because make test wrote the
+# file once before them.
 ifeq ($(COVERAGE),1)
 $(shell mkdir -p $(COV_DATA))
+ifneq ($(COV_VLT_WRITTEN),1)
 COV_VLT_ERROR := $(shell $(PYTHON) dv/coverage/report.py --write-vlt $(COV_VLT))
 $(if $(COV_VLT_ERROR),$(error $(COV_VLT_ERROR)))
+endif
 endif
 
 # Cache compiled C++ across simulators, mutant copies and runs
@@ -65,11 +69,14 @@ ifeq ($(COVERAGE),1)
 $(filter $(BUILD)/%,$(filter-out $(BUILD)/model/%,$(PREBUILD))) $(TB_VLT): $(COV_VLT)
 endif
 
-# Start the longest runs first, so that the last jobs end together
-TESTS_FIRST += tb_upset_100k tb_upset_weight_port tb_upset_apb neural tb_upset_health tb_flush_phases \
-	tb_rate_50k tb_acceptance_97 tb_periodic_chatter tb_pps tb_upset_tower_delay tb_upset_flags \
-	tb_upset_sequencers tb_upset_window tb_upset_link_lock tb_a_dead_b_chatters tb_neural tb_upset \
-	tb_upset_logs tb_hot_readout tb_upset_cfg_copy coinc_directed coinc_random coinc_upset
+# Start the longest runs first, so that the last jobs end together. The order
+# is that of their times in a CI run on 2 cores, builds inside a test included.
+TESTS_FIRST += neural tb_upset_100k tb_short_icarus tb_upset_health tb_flush_phases tb_rate_50k \
+	tb_upset_weight_port tb_acceptance_97 tb_upset_apb tb_upset_membranes tb_upset_neuron_datapath \
+	tb_upset_spike_drop tb_smoke_teamsim tb_periodic_chatter tb_stuck_readout tb_upset_cfg_copy tb_pps \
+	tb_upset_link_lock tb_upset tb_periodic_setup tb_neural tb_a_dead_b_chatters tb_upset_logs \
+	tb_upset_sequencers coinc_random tb_random_5 tb_dark_pulses tb_hot_readout tb_upset_tower_delay \
+	health_mon tb_busy_upsets tb_upset_flags health_mon_random coinc_directed
 
 .PHONY: all lint lint-verilator lint-slang test elab clean \
 	$(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
@@ -133,7 +140,7 @@ test-build:
 
 test: test-build
 	@rm -rf $(COV_DATA) $(BUILD)/logs/summary.txt && mkdir -p $(COV_DATA)
-	UNIT_JOBS=1 $(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 3600 \
+	COV_VLT_WRITTEN=1 UNIT_JOBS=1 $(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 3600 \
 		--known dv/known_failures.txt --first "$(TESTS_FIRST)" \
 		--summary $(BUILD)/logs/summary.txt $(TESTS)
 

@@ -118,7 +118,6 @@ $(TB_IVL_DIR)/tb.vvp: $(TB_SRC) $(TB_INC) $(TB_DIR)/tb_vpi.sft $(TB_RTL) $(TB_MA
 TB_IVL_CASES := short smoke
 
 TESTS += tb_short_icarus
-TESTS_FIRST += tb_short_icarus
 test-long: test-tb_smoke_icarus
 
 $(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus): test-tb_%_icarus: $(TB_IVL_DIR)/tb.vvp \
