@@ -21,6 +21,10 @@ TB_RUN := $(TB_DIR)/run_tb.sh
 # cases run five times slower.
 TB_OPT ?= -Os
 TB_JOBS ?= $(or $(JOBS),4)
+# A machine that builds several trees at once can name a lock file here, so
+# that only one top-level simulator compiles at a time (each compile job takes
+# over 1 GB)
+TB_BUILD_LOCK ?=
 
 # Model cases, each in its own test
 TB_CASES := latency_96_w1 latency_96_w32 latency_192_w1 latency_192_w32 latency_255_w1 \
@@ -50,7 +54,7 @@ TB_VLT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
 $(TB_VLT): $(TB_SRC) $(TB_INC) $(TB_C) $(TB_DIR)/tb.vlt $(TB_RTL) $(TB_MACROS) $(TB_CHECKERS) rtl/tk_top.f
 	@mkdir -p $(TB_VLT_DIR)
 	@echo "tb: building the top-level testbench in $(TB_VLT_DIR)"
-	@$(VERILATOR) $(TB_VLT_FLAGS) --Mdir $(TB_VLT_DIR) -f rtl/tk_top.f $(TB_MACROS) \
+	@$(if $(TB_BUILD_LOCK),flock $(TB_BUILD_LOCK)) $(VERILATOR) $(TB_VLT_FLAGS) --Mdir $(TB_VLT_DIR) -f rtl/tk_top.f $(TB_MACROS) \
 		$(TB_CHECKERS) $(TB_DIR)/tb.vlt $(TB_SRC) $(TB_C) > $(TB_VLT_DIR).build.log 2>&1 \
 		|| (tail -n 30 $(TB_VLT_DIR).build.log; echo "FAIL tb: Verilator build"; exit 1)
 	@echo "tb: build done"
