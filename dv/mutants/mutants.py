@@ -330,16 +330,10 @@ def proof_limit(ident):
 
 def schedule(rows):
     """Proofs first, the longest time limit first, since they need no simulator
-    build and the longest one sets the length of the run. Then the simulated rows,
-    those of one test next to each other, so that a copy finds the C++ of the
-    testbench and of the unchanged modules in the compiler cache of the one
-    before it."""
-    tests = []
-    for row in rows:
-        if row["test"] not in tests:
-            tests.append(row["test"])
+    build and the longest one sets the length of the run on few cores. Then the
+    simulated rows in table order."""
     return sorted(rows, key=lambda row: (equivalence_script(row["id"]) is None,
-                                         -proof_limit(row["id"]), tests.index(row["test"])))
+                                         -proof_limit(row["id"])))
 
 
 def run_one(row, work, timeout):
@@ -446,8 +440,7 @@ def run(args):
         if not reason:
             problems.append("the waiver of %s gives no reason" % ident)
 
-    # Share one compiler cache between the copies, so a copy recompiles only the
-    # C++ that its mutated line changes
+    # Share one compiler cache between the copies
     if shutil.which("ccache"):
         os.environ.setdefault("OBJCACHE", "ccache")
         os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, args.build, "ccache"))
