@@ -8,8 +8,13 @@ from .intervals import merge
 SYNC_DELAY = 2
 SWEEP = 256
 
-# Cycles of a local reset
+# Cycles of a local reset, and of the reset with its settle
 RESET_LENGTH = 16
+SETTLE_LENGTH = 128
+RESET_SPAN = RESET_LENGTH + SETTLE_LENGTH
+
+# Rate memory words of a readout
+COUNT_WORD, LAST_WORD, HIGH_WORD = range(3)
 
 
 def level_runs(changes, end):
@@ -99,9 +104,10 @@ class MaskTimeline:
 class HealthMonitor:
     """Rate, hot, dead and stuck classification per readout at its visits."""
 
-    def __init__(self, cfg, runs, pulses, end, time_tag, epochs=None, resets=()):
+    def __init__(self, cfg, runs, pulses, end, time_tag, epochs=None, resets=(), cond_resets=()):
         self.cfg = cfg
         self.resets = sorted(resets)
+        self.cond_resets = sorted(cond_resets)
         self.epochs = epochs or [(0, cfg)]
         self.end = end
         self.time_tag = time_tag
@@ -121,7 +127,8 @@ class HealthMonitor:
         """Intervals of low cycles, in which the level is low and was low in the cycle before.
 
         A reset cycle counts as high, so the first cycle after the global reset
-        and after each local reset is never a low cycle.
+        and after each local reset is never a low cycle. The reset and settle
+        cycles of the input conditioner count as high as well.
         """
         lows = []
         edge = 0
@@ -130,8 +137,9 @@ class HealthMonitor:
                 lows.append((edge + 1, start))
             edge = end
         lows.append((edge + 1, 1 << 62))
-        for reset in self.resets:
-            high = (reset, reset + RESET_LENGTH + 1)
+        highs = [(reset, reset + RESET_LENGTH + 1) for reset in self.resets]
+        highs += [(reset, reset + RESET_SPAN + 1) for reset in self.cond_resets]
+        for high in highs:
             cut = []
             for a, b in lows:
                 if b <= high[0] or a >= high[1]:
@@ -231,6 +239,47 @@ class HealthMonitor:
                     self.log.append((visit, r, bit) + after)
             counter = 0 if last else counter + 1
 
+    def _local_reset_of(self, visit):
+        """First reset cycle of the local reset whose first visits include a visit, or None."""
+        for start in self.resets:
+            out = start + RESET_LENGTH
+            if out < visit <= out + SWEEP:
+                return start
+        return None
+
+    def rate_corrections(self, flips):
+        """Cycles in which single flips of rate memory words count in RATE_ECC_COUNT.
+
+        Each flip is (cycle, readout, word, coded), where coded is false for a
+        flip of a pad bit, which no visit sees. A flip is counted in the
+        write-back cycle v + 2 of the first visit v after it that has an effect,
+        unless that visit ignores or overwrites the word.
+        """
+        counted = []
+        taken = set()
+        for cycle, readout, word, coded in sorted(flips):
+            offset = (cycle - readout) % SWEEP
+            if offset < 3 or offset > SWEEP - 3:
+                raise ValueError("rate word flip at %d is too close to a visit of readout %d" % (cycle, readout))
+            visit = cycle + SWEEP - offset
+
+            # Skip the visits that a monitor reset leaves without effect
+            while visit < self.end and self._lost(visit):
+                visit += SWEEP
+            if (visit, readout, word) in taken:
+                raise ValueError("two flips of rate word %d of readout %d before visit %d" % (word, readout, visit))
+            taken.add((visit, readout, word))
+            if visit >= self.end or visit <= SWEEP or not coded:
+                continue
+
+            # First visits after a local reset ignore the words early after the global
+            # reset, and always restart the count word
+            start = self._local_reset_of(visit)
+            if start is not None and (start < SWEEP + 3 or word == COUNT_WORD):
+                continue
+            counted.append(visit + 2)
+        return sorted(counted)
+
     def status_at(self, readout, cycle):
         """(last count, hot, dead, stuck) during a cycle."""
         value = (0, 0, 0, 0)
@@ -240,6 +289,11 @@ class HealthMonitor:
             else:
                 break
         return value
+
+
+def ecc_count_at(corrections, access):
+    """Value of a corrected-error count read with a given access cycle."""
+    return bisect_right(corrections, access - 2)
 
 
 def effective_mask_fn(cfg, masks, readout):

@@ -25,6 +25,10 @@ from .watchdog import RESET_CYCLES as RESET_SPAN
 from .watchdog import SPAN as LOCAL_SPAN
 from .watchdog import Watchdog
 
+# Cycles that a level held through a conditioner reset must have been high before it,
+# so that the filter's holdoff has run out by the time it fires again
+STUCK_LEAD = 96
+
 SETTLE = 128
 MSG_SLOTS = 4
 MSG_HEADER = 0xE5 << 24 | 1 << 20 | 8 << 8
@@ -188,7 +192,8 @@ class Model:
         self._conditioner_resets()
         health_epochs = [(0, cfg0)]
         self.health = HealthMonitor(
-            cfg0, self.runs, self.pulses, self.end + 1024, self.time, health_epochs, self.watchdog.health_resets
+            cfg0, self.runs, self.pulses, self.end + 1024, self.time, health_epochs, self.watchdog.health_resets,
+            self._cond_resets(),
         )
         self._links()
 
@@ -213,7 +218,8 @@ class Model:
             if not same_health:
                 health_epochs = epochs
                 self.health = HealthMonitor(
-                    cfg0, self.runs, self.pulses, self.end + 1024, self.time, epochs, self.watchdog.health_resets
+                    cfg0, self.runs, self.pulses, self.end + 1024, self.time, epochs, self.watchdog.health_resets,
+                    self._cond_resets(),
                 )
         if not settled:
             raise ModelError("commit sequences do not settle, change the case")
@@ -229,6 +235,9 @@ class Model:
         self.watchdog.after_decisions(self)
         return self
 
+    def _cond_resets(self):
+        return [reset.start for reset in self.watchdog.resets if reset.unit == COND_UNIT]
+
     # Readout levels and pulses
     def _conditioner_inputs(self):
         cfg = self.cfg0
@@ -240,16 +249,31 @@ class Model:
             self.pulses.append(glitch_pulses(runs, cfg.width[r], cfg.holdoff[r]))
 
     def _conditioner_resets(self):
-        """Refuse readout activity at a conditioner reset, which clears the filters and the merge."""
+        """Refuse readout activity at a conditioner reset, which clears the filters and the merge.
+
+        A readout held high from well before the reset to past its settle is
+        allowed. Its synchronizer reads low from the first reset cycle b + 1 to
+        b + 17, and its cleared filter fires again on the level that follows.
+        """
         for reset in self.watchdog.resets:
             if reset.unit != COND_UNIT:
                 continue
             if reset.late:
                 raise ModelError("conditioner reset at %d is not placed to the cycle" % reset.start)
-            low, high = reset.start - 24, reset.start + RESET_SPAN + 24
+            start = reset.start
+            low, high = start - 24, start + RESET_SPAN + 24
             for r in range(C.N_RO):
-                if any(a < high and low < b for a, b in self.runs[r]):
-                    raise ModelError("readout %d is high near the conditioner reset at %d" % (r, reset.start))
+                near = [(a, b) for a, b in self.runs[r] if a < high and low < b]
+                if not near:
+                    continue
+                if len(near) > 1 or near[0][0] > start - STUCK_LEAD or near[0][1] < start + LOCAL_SPAN:
+                    raise ModelError("readout %d is high near the conditioner reset at %d" % (r, start))
+
+                # Split the stuck level at the cleared synchronizer
+                runs = self.runs[r]
+                k = runs.index(near[0])
+                runs[k : k + 1] = [(near[0][0], start + 1), (start + RESET_SPAN + 2, near[0][1])]
+                self.pulses[r] = glitch_pulses(runs, self.cfg0.width[r], self.cfg0.holdoff[r])
 
     def _crc_faults(self, copies):
         """CFG_CRC faults and safe requests of forced active words, from the CRC sweep."""

@@ -7,6 +7,7 @@ import numpy as np
 
 from . import config as C
 from .crc import crc8, crc32_bytes, crc32_words, words_to_bytes
+from .frontend import COUNT_WORD, HIGH_WORD, LAST_WORD, HealthMonitor, ecc_count_at
 from .model import Model
 from .neural import NeuronLayers, decode_row, encode_row
 from .stim import Stim
@@ -138,11 +139,69 @@ def test_delays():
     check("glitch filter width 2", first_event(stim), [m + 40 + 2 + 5])
 
 
+def monitor(resets=(), cond_resets=(), runs=None, stuck=2048, end=8192):
+    """Health monitor on quiet readouts, with the given level runs of readout 5."""
+    cfg = Stim("health").active.view()
+    cfg.stuck = stuck
+    all_runs = [[] for _ in range(C.N_RO)]
+    pulses = [[] for _ in range(C.N_RO)]
+    if runs is not None:
+        all_runs[5] = runs
+        pulses[5] = [runs[0][0] + 1]
+    return HealthMonitor(cfg, all_runs, pulses, end, None, resets=resets, cond_resets=cond_resets)
+
+
+def test_health():
+    print("Health monitor rules")
+
+    # Readout 5 is visited at 256k + 5, and a correction is counted at v + 2
+    health = monitor()
+    corrections = health.rate_corrections([(873, 5, LAST_WORD, True)])
+    check("rate word counted at write-back", corrections, [1031])
+    check("rate count before v + 4", ecc_count_at(corrections, 1032), 0)
+    check("rate count from v + 4", ecc_count_at(corrections, 1033), 1)
+    check("rate pad bit not counted", health.rate_corrections([(873, 5, LAST_WORD, False)]), [])
+    check("rate word at first visits ignored", health.rate_corrections([(1, 200, HIGH_WORD, True)]), [])
+
+    # A local reset over the visit at 1029 (cycles 1019 to 1034) moves the count to the visit at 1285
+    health = monitor(resets=[1019])
+    check("lost visit, high-time word", health.rate_corrections([(873, 5, HIGH_WORD, True)]), [1287])
+    check("lost visit, count word", health.rate_corrections([(873, 5, COUNT_WORD, True)]), [])
+
+    # A local reset at 1100 whose first visit of readout 5 is at 1285
+    health = monitor(resets=[1100])
+    check("count word after local reset", health.rate_corrections([(1200, 5, COUNT_WORD, True)]), [])
+    check("last word after local reset", health.rate_corrections([(1200, 5, LAST_WORD, True)]), [1287])
+    check("count word a sweep later", health.rate_corrections([(1456, 5, COUNT_WORD, True)]), [1543])
+    health = monitor(resets=[200])
+    check("local reset before 259", health.rate_corrections([(230, 5, LAST_WORD, True)]), [])
+
+    # Conditioner reset at 2000: s low from 2001 to 2017 gives no low cycle
+    health = monitor(cond_resets=[2000])
+    lows = health._low_cycles([(100, 2001), (2018, 5000)])
+    check("conditioner reset lows cut", lows, [(1, 100), (5001, 1 << 62)])
+    check("no conditioner reset, lows kept", monitor()._low_cycles([(100, 2001), (2018, 5000)])[1], (2002, 2018))
+
+    # A level that stays low from 2001 gives its first low cycle at 2145
+    check("first low after the settle", health._low_cycles([(100, 2001)]), [(1, 100), (2145, 1 << 62)])
+
+    # Stuck from 100 with HM_STUCK 1024, which sets at the visit at 1285. Without the
+    # rule the lows of 2002 to 2017 clear it at 2053, and it sets again at 3077.
+    stuck_runs = [(100, 2001), (2018, 1 << 40)]
+    health = monitor(cond_resets=[2000], runs=stuck_runs, stuck=1024)
+    changes = [(visit, stuck) for visit, _, _, _, stuck in health.status_history[5]]
+    check("stuck through a conditioner reset", changes, [(1285, 1)])
+    health = monitor(runs=stuck_runs, stuck=1024)
+    changes = [(visit, stuck) for visit, _, _, _, stuck in health.status_history[5]]
+    check("stuck cleared by a plain low", changes, [(1285, 1), (2053, 0), (3077, 1)])
+
+
 def main():
     test_crc()
     test_neuron()
     test_encoder()
     test_delays()
+    test_health()
     if failures:
         print("FAIL model_selftest: %d checks failed" % len(failures))
         return 1
