@@ -4,6 +4,7 @@ from tkmodel import casekit
 from tkmodel import config as C
 from tkmodel import upsetcount as U
 from tkmodel import watchdog as W
+from tkmodel.frontend import ecc_count_at
 from tkmodel.model import Model
 
 HM_FAST = [(C.HM_WINDOW, 16), (C.HM_HOT_ON, 20), (C.HM_HOT_OFF, 10), (C.HM_STUCK, 2048)]
@@ -269,6 +270,30 @@ FLIGHT_DEPTH = 128
 RATE_ECC_COUNT = 0x051C
 FLIGHT_ECC_COUNT = 0x0520
 
+# Coded bits of the three 32-bit slices of a rate memory word; the rest are pad bits
+RATE_CODED = (32, 31, 31)
+
+
+def _rate_flip(seed):
+    """Rate memory word and whether the bit is coded, for one upset_at of a readout's record."""
+    mask = (1 << 64) - 1
+    state = (seed * 2654435761 + 977) & mask
+    draws = []
+    for _ in range(3):
+        state = (state * 6364136223846793005 + 1442695040888963407) & mask
+        draws.append(state >> 33)
+    word = draws[0] % 3
+    return word, draws[2] % 32 < RATE_CODED[word]
+
+
+def _rate_reads(stim, flips, reads):
+    """Timed RATE_ECC_COUNT reads with one wait state, each expecting the model's count."""
+    corrections = casekit.predict(stim).health.rate_corrections(flips)
+    for cycle in reads:
+        access = cycle + 1
+        stim.timed_rd(cycle, RATE_ECC_COUNT, ecc_count_at(corrections, access), 0xFFFFFFFF, access + 1)
+    return corrections
+
 
 def upset_rate_ecc(stim):
     """One flipped rate memory word between two visits of its readout, each counted once in RATE_ECC_COUNT."""
@@ -282,12 +307,14 @@ def upset_rate_ecc(stim):
         readout = (37 * k + 5) % C.N_RO
         cycle = sweep * 256 + readout + 128
         stim.upset_at(cycle, "%s@%d" % (RATE_WORDS, readout), 3101 + k)
-        flips.append((cycle, readout))
+        flips.append((cycle, readout) + _rate_flip(3101 + k))
         sweep += 2
-    visits = [cycle - 128 + 256 for cycle, _ in flips]
-    middle = visits[11] + 2
-    stim.timed_rd(middle, RATE_ECC_COUNT, 12)
-    stim.extra_exp += ["reg %04X %X FFFFFFFF" % (RATE_ECC_COUNT, len(flips))]
+    visits = [cycle - 128 + 256 for cycle, *_ in flips]
+
+    # The 11th correction, read in the last access cycle without it, and the 12th in the first with it
+    corrections = _rate_reads(stim, flips, [visits[10] + 2, visits[11] + 3])
+    stim.note("corrections at %s" % corrections)
+    stim.extra_exp += ["reg %04X %X FFFFFFFF" % (RATE_ECC_COUNT, len(corrections))]
     _no_fault(stim)
     casekit.finish(stim, max(last, visits[-1] + 400))
 
@@ -332,23 +359,13 @@ ECC_COUNT = "*.u_ecc_count*"
 ECC_COUNTS = (0x0518, 0x051C, 0x0520, 0x0524, 0x0528)
 
 
-# Coded bits of the three 32-bit slices of a rate memory word; the rest are pad bits
-RATE_CODED = (32, 31, 31)
-
 
 def _rate_seed(base):
     """First seed from base whose flip of one rate word lands on a coded bit of its slice."""
     seed = base
-    while True:
-        mask = (1 << 64) - 1
-        state = (seed * 2654435761 + 977) & mask
-        draws = []
-        for _ in range(3):
-            state = (state * 6364136223846793005 + 1442695040888963407) & mask
-            draws.append(state >> 33)
-        if draws[2] % 32 < RATE_CODED[draws[0] % 3]:
-            return seed
+    while not _rate_flip(seed)[1]:
         seed += 1
+    return seed
 
 
 def upset_ecc_count(stim):
@@ -362,11 +379,14 @@ def upset_ecc_count(stim):
     # consecutive cycles as a copy that was not repaired.
     ledger = U.UpsetLedger()
     visits = []
+    flips = []
     sweep = origin // 256 + 2
     for k in range(12):
         readout = (53 * k + 11) % C.N_RO
         cycle = sweep * 256 + readout + 128
-        stim.upset_at(cycle, "%s@%d" % (RATE_WORDS, readout), _rate_seed(3301 + 20 * k))
+        seed = _rate_seed(3301 + 20 * k)
+        stim.upset_at(cycle, "%s@%d" % (RATE_WORDS, readout), seed)
+        flips.append((cycle, readout) + _rate_flip(seed))
         visit = cycle + 128
         visits.append(visit)
         for j, offset in enumerate((k % 4 - 1, k % 4 + 1, 90)):
@@ -378,10 +398,10 @@ def upset_ecc_count(stim):
     # Read the fault group and the rate count in mid-run, and every count at the end
     middle = visits[5] + 120
     stim.timed_rd(middle, U.UPSET_COUNT + 4 * 11, ledger.count(11, middle), 0xFFFF)
-    stim.timed_rd(middle + 8, RATE_ECC_COUNT, 6)
+    corrections = _rate_reads(stim, flips, [middle + 8])
     stim.extra_exp += ledger.lines()
     for addr in ECC_COUNTS:
-        stim.extra_exp += ["reg %04X %X FFFFFFFF" % (addr, len(visits) if addr == RATE_ECC_COUNT else 0)]
+        stim.extra_exp += ["reg %04X %X FFFFFFFF" % (addr, len(corrections) if addr == RATE_ECC_COUNT else 0)]
     _no_fault(stim)
     casekit.finish(stim, max(last, visits[-1] + 400))
 
