@@ -209,6 +209,45 @@ def stuck(unit):
     return build
 
 
+def cond_reset_stuck(stim):
+    """A stuck readout, auto-masked, stays stuck and masked through a conditioner reset."""
+    words = [(C.CTRL, IRQ_EN), (C.HM_STUCK, 2048)] + _timeouts(TIMEOUT)
+    origin = casekit.setup(stim, words=words)
+    gen = casekit.generator(stim)
+    gen.stuck(STUCK_RO, origin + 100)
+    _physics(gen, origin + 128, origin + 3000, 300)
+
+    # Conditioner reset once the readout is masked, with the readout still high
+    start = _force_reset(stim, W.COND, origin + 3400)
+    model = casekit.predict(stim)
+    masked = [visit for visit, readout, bit, *_ in model.health.log if readout == STUCK_RO and bit]
+    if not masked or model.masks.auto_at(STUCK_RO, start) != 1:
+        raise SystemExit("cond_reset_stuck: readout %d is not masked before the reset at %d" % (STUCK_RO, start))
+    stim.note("readout %d staged at %d, conditioner reset at %d" % (STUCK_RO, masked[0], start))
+
+    # Traffic after the settle
+    after = start + W.SPAN + W.FRONT_TAIL + 64
+    frames = _physics(gen, after, after + 3000, 300)
+
+    # Status and mask log after the settle, when a restarted high time would have cleared stuck
+    model = casekit.predict(stim)
+    read = casekit.quiet_read_cycle(STUCK_RO, start + W.SPAN + 600)
+    status = casekit.hm_status(model, STUCK_RO, read)
+    stuck_masked = 1 << 26 | 1 << 27 | 1 << 28
+    if status & stuck_masked != stuck_masked:
+        raise SystemExit("cond_reset_stuck: the model unmasks readout %d (status %08X)" % (STUCK_RO, status))
+    stim.timed_rd(read, C.HM_STATUS + 4 * STUCK_RO, status, 0xFFFFFFFF)
+    casekit.read_mask_log(stim, model, read + 300)
+    stim.wd_snap(start - 200)
+    stim.wd_snap(start + W.SPAN + 40)
+    casekit.finish(stim, frames[-1] + 64)
+    stim.wd_snap(stim.end_cycle - 64)
+    _expect(stim)
+
+
+cond_reset_stuck.seed = 720
+
+
 FORCE_ON_RO = 10
 FORCE_OFF_RO = 21
 AUTO_RO = 30
@@ -408,3 +447,4 @@ CASES["evt_out_cut"] = evt_out_cut
 CASES["long_waits"] = long_waits
 CASES["fault_log_full"] = fault_log_full
 CASES["wd_period"] = wd_period
+CASES["cond_reset_stuck"] = cond_reset_stuck
