@@ -19,8 +19,8 @@ MISMATCH_FEEDS = ["*.u_counters.*"]
 # Heartbeat triplet of the counters unit, one of the triplets that TMR_MISMATCH counts
 COUNT_BEAT = "*.u_counters.u_beat"
 
-# A triplet behind the mismatch register of a weight memory, and one that the layer gathers
-# directly (? stands for the brackets of the generate index)
+# A weight memory flag and a membrane triplet of one output neuron, both gathered by the
+# layer's mismatch register (? stands for the brackets of the generate index)
 L2_BANK_FLAG = "*.u_neuron_l2.g_out?4?.u_out.u_bank.u_single"
 L2_MEMBRANE = "*.u_neuron_l2.g_out?4?.u_out.u_update.u_membrane"
 
