@@ -168,12 +168,12 @@ the reference model and the RTL were fixed together.
      - A weight row read with one corrected bit was re-encoded for its scrub write-back from the plain decoded row register. An upset of that register in its encode cycle wrote a wrong row back under a valid code, so every later read decoded clean and the wrong weight stayed without WEIGHT_ECC until the host rewrote the row.
      - High
      - Each bank keeps a coded copy of the read word, the encode of its decode or the word as read when it is uncorrectable, and writes back only from that copy and never an uncorrectable word. The decoded register feeds the datapath alone.
-     - neural (a single-bit weight error, then the decoded row register flipped in its encode cycle, 12 times: rows in memory, corrections counted, outputs against the reference). The decoded row register is a plain flop, which the top-level testbench cannot reach.
+     - neural (a single-bit weight error, then the decoded row register flipped in its encode cycle, 12 times: rows in memory, corrections counted, outputs against the reference), tb_upset_weight_writeback (a single-bit error in 12 rows of both layers, then the decoded row register or, in a second pass, the coded copy flipped in the write-back load cycle: every row read back exact, NN_ECC_COUNT one correction a row for the decoded row and two for the coded copy, decisions and messages against the model)
    * - 24
      - The host's weight read-back was captured into its triplet from the same plain decoded register, so one upset there was taken by all three copies and NN_RDATA read wrong with NN_WSTATUS clean. NN_INVALID was read from a plain register in both layers.
      - Medium
      - The read-back triplet holds the coded copy of row 23 and is decoded at the port. The invalid flags of both layers are triplets.
-     - neural (the decoded row register flipped during 12 host reads, NN_RDATA exact and NN_WSTATUS as stored, and upsets of the invalid flag triplets), tb_upset_membranes (invalid flag copies of both layers, UPSET_COUNT against the model)
+     - neural (the decoded row register flipped during 12 host reads, NN_RDATA exact and NN_WSTATUS as stored, and upsets of the invalid flag triplets), tb_upset_weight_writeback (the decoded row register and then the coded copy flipped in the capture cycle of host reads of 12 rows of both layers: NN_RDATA exact, NN_WSTATUS clean, nothing counted), tb_upset_membranes (invalid flag copies of both layers, UPSET_COUNT against the model)
    * - 25
      - TMR_MISMATCH counted through one plain flop. An upset set it with no disagreement, so the count was one high, or cleared it in the cycle after a real disagreement, which was then never counted, and TMR_MISMATCH and UPSET_COUNT disagreed.
      - Medium
@@ -189,3 +189,110 @@ the reference model and the RTL were fixed together.
      - Medium
      - A walk reads one slot of each log every cycle and writes a corrected entry back in the cycle after, unless an entry is written into that log in either cycle. The residual limit is two upsets in one entry within one walk of 32 cycles.
      - leaf_log_fifo (two upsets in one entry a walk apart, against a model of the slots), fault_mgr and health_mon (the same on their own logs), tb_upset_log_walk (FAULT_ECC_COUNT, MASKLOG_ECC_COUNT and the entries read back against the model)
+
+Hardening changes, neural and decision path
+-------------------------------------------
+
+The changes made after the review of the upset protection were reviewed with
+the RTL open, by working single upsets through every flop of the changed logic
+at each phase of its pipeline, at reset, during a host access and during a
+scrub. This part covers the coded weight copy and the weight scrub, the neuron
+state, update datapath, accumulator and parameter copy triplets of both layers,
+the spike drop count and the encoder's settle time, the TMR_MISMATCH flag with
+the counters' upset groups, and the trigger's registered dead state and
+look-ahead dead test. No triplet was found that loses a write to its refresh or
+counts one upset twice or in another UPSET_COUNT group, and the write-back and
+read-back of the weights stay correct for one upset in any register of the
+bank. Timing was not measured again. Rows 28 to 30, 32 and 34 are shown by
+tests that failed on the reviewed RTL, and rows 31 and 33 were found by
+reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 28
+     - A pending count of the spike encoder is a plain two-bit flop, bounded by the upset table at one false or lost spike. A flip of its high bit on an idle input gives two false spikes in the next two ticks, and on an input saturated by a storm it takes two drops off SPIKE_OVERFLOW for good.
+     - Low
+     - The pending counts are a triplet in the encoder's UPSET_COUNT group, so one upset changes no spike and no drop.
+     - spike_pend_upset (one copy flipped, spikes, drops and the mismatch flag against its own reference)
+   * - 29
+     - The layer-2 pair register, which holds the sum of two gated weights since the pairs were moved ahead of it for timing, is plain. A flip of its top bit moves an output neuron's tick input by 64, while one false or lost layer-1 spike moves it by at most 32, and the error stays in the voted membrane.
+     - Low
+     - The pair sums are a triplet in the UPSET_COUNT group of layer 2, so one upset leaves the tick input unchanged.
+     - neuron_out_pair_upset (one copy flipped, membrane and mismatch flag)
+   * - 30
+     - An upset of one copy of the counters unit's heartbeat triplet counts in UPSET_COUNT of COUNT but not in TMR_MISMATCH, because the flag that TMR_MISMATCH counts leaves out the heartbeat's disagreement. The reference model counts every triplet of the unit, so the two registers disagree with it and with each other.
+     - Low
+     - The flag takes the heartbeat's disagreement, so TMR_MISMATCH counts every triplet of COUNT as UPSET_COUNT does.
+     - counters_beat_upset. tb_upset_count_beat is not yet run on the fixed RTL (see known issues)
+   * - 31
+     - An upset of the plain threshold copy in an update cycle can fire a neuron that would not fire. The fire resets the membrane and loads the refractory count, so the neuron is silent for up to 15 ticks, while the upset table gives the group a bound of one tick. A noise input that fires the neuron acts the same way, so the bar is met, but the bound is short.
+     - Low
+     - The upset table gives this group, and the false fires of the spike latches and gated weights, a bound of 240 cycles.
+     - None. Found by reading.
+   * - 32
+     - A weight memory counts a correction when it takes the corrected row for write-back, while the specification counts it when the write-back is done. A host write of the row in the write-back's slot drops the write-back, as specified, but the correction stays counted, and a local reset of the layer in the tick between them drops the write-back, so the row is corrected and counted a second time.
+     - Low
+     - The correction is counted in the cycle after the write-back itself, a hit of the held row that neither the zero sweep nor a host write takes over.
+     - neuron_out_scrub_count
+   * - 33
+     - Beyond the single-upset bar, the upset protection document gives upsets of one bit in two copies of one drop-count stage in one cycle as leaving SPIKE_OVERFLOW wrong by at most the drops of that cycle. The same bit in two copies of the count stage moves the count by up to 256, and of a group stage by up to 16, whatever the drops were.
+     - Low
+     - The residual limit is given as the weight of the flipped bit, up to 256 in the count stage.
+     - None. Found by reading.
+   * - 34
+     - The mismatch of a triplet in a weight memory or a weight port passes one register more than the membranes and the other triplets of its layer before the layer counts it. An upset of a weight memory flag in cycle n and of a membrane in cycle n + 1 count once in UPSET_COUNT, and upsets of both in one cycle count twice, while the register map counts the cycles with a disagreement.
+     - Low
+     - The memories and ports pass their disagreement on without a register of their own, so every triplet of a layer reaches its count through the layer's mismatch triplet alone.
+     - neuron_out_mismatch (upsets in one cycle and in adjacent cycles). tb_upset_count_adjacent is not yet run on the fixed RTL (see known issues)
+
+Hardening of the monitoring, logging and link path
+--------------------------------------------------
+
+The changes made after the upset hardening review to the log walks, the
+corrected-error counts, the rate memory write and bypass triplets, the link
+error counter triplets, the periodic pulse triplets and the stuck rule were
+reviewed against the single-upset bar, the Upset protection document and the
+interface specification. Their changes were read in full, and so was the final
+RTL of tk_link_rx, tk_coinc_cond, tk_coinc, tk_health_ro, tk_health_rate,
+tk_health_mon, tk_ram_1r1w, tk_log_fifo, tk_health_log, tk_ecc_count,
+tk_fault_mgr and tk_evt_out. In tk_trigger, tk_cfg, tk_cfg_regs, tk_top and
+tk_defs.vh only the changed lines and the logic around them were read. Each
+case was worked through the RTL cycle by cycle. Where no fix is listed, the
+finding is open and stands in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 35
+     - A HEALTH local reset that starts in the cycle of a visit, or one or two cycles after it, leaves that visit without effect, so the rate word it read is not written back. The visit still counts a corrected word in RATE_ECC_COUNT, and the first visit after the reset counts the same word again, so one upset counts two.
+     - Low
+     - The corrections of a visit travel with it and are counted with its write-back (cycle v + 2), which the reset already drops. Corrected memory errors gives v + 2 as the count cycle.
+     - health_rate_reset_ecc (one flip of a last count, resets at v, v + 1 and v + 2, one correction for each flip)
+   * - 36
+     - The first visit after a HEALTH local reset restarts the window count and does not use the stored count word, yet a corrected count word is counted in RATE_ECC_COUNT. The specification exempts only the words of the first visits after the global reset, so it does not say whether this correction counts.
+     - Low
+     - Corrected memory errors leaves the count word of the first visit after a local reset uncounted, because that visit overwrites it without using it, and the monitor follows.
+     - health_rate_reset_ecc (one flip of a count word before the first visit after a local reset, no correction)
+   * - 37
+     - A COND local reset clears the synchronizers, so every readout reads low for the reset and two more cycles. That low restarts the high time of every stuck-high readout, its stuck flag clears at the next visit, and the next mask update removes its auto-mask until the high time reaches HM_STUCK again (9,600 cycles at the reset value). With HM_DEAD_ON at its reset value of 0 nothing else keeps the readout masked, and in AND mode its tile then has no veto. Row 22 removed the same effect for a HEALTH local reset.
+     - Medium
+     - Every cycle in which COND is in local reset or settling counts as high for the stuck rule, as the monitor's own reset cycles do. The conditioner's settle flag reaches every level tracker of the monitor.
+     - health_cond_reset (conditioner resets at six phases around the visit of a stuck-high masked readout, which stays stuck and masked). No top-level case, because the reference model refuses a readout that is high within 24 cycles of a conditioner reset
+   * - 38
+     - The pulse and count triplets of the corrected-error counts (UPSET_COUNT group 11) were flipped by no test, and the model's upset scopes had no entry that names them, so a top-level case could not place such an upset.
+     - Low
+     - A unit test flips single copies of every triplet of the counts while all five stores pulse, the model's upset scopes name the counts in group 11, and a top-level case flips them around the visits that count rate words.
+     - ecc_count (counts and the mismatch flag every cycle against its own model, counts wrapped), tb_upset_ecc_count (UPSET_COUNT of group 11 and all five counts against the model, see known issues)

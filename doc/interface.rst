@@ -435,14 +435,15 @@ way. The read data and read status registers of each host port are
 triplicated, so an upset in them changes no read. The membranes, refractory
 counts and invalid flags are triplicated, and so are the registers that
 compute each update (the leak shift copy, the shifted membrane, the leak term
-and the sum of each neuron and its tick accumulator), the copies of the reset
-value and refractory count of each core and output neuron, and the three
-stages of the spike drop count. A single upset in any of them is corrected at
-the next clock edge, changes no spike, flag or count, and is counted once in
-UPSET_COUNT of its unit. The spike inputs, pending counts and spike vectors,
-the decoded rows and the threshold copy of each core and output neuron are not
-protected, so an upset in one of them can change the spikes of the following
-ticks without a flag.
+and the sum of each neuron, its tick accumulator and the pair sums of the
+gated weights of each output neuron), the copies of the reset value and
+refractory count of each core and output neuron, the pending counts of the
+spike encoder and the three stages of its drop count. A single upset in any of
+them is corrected at the next clock edge, changes no spike, flag or count, and
+is counted once in UPSET_COUNT of its unit. The spike inputs and spike
+vectors, the gated weights of layer 1, the decoded rows and the threshold copy
+of each core and output neuron are not protected, so an upset in one of them
+can change the spikes of the following ticks without a flag.
 
 Decision
 ~~~~~~~~
@@ -893,7 +894,10 @@ low of at least two cycles restarts the high time. A single low cycle between
 high ones, which one upset of the readout's synchronizer gives, leaves the high
 time growing and a stuck readout stuck. Every cycle of a monitor reset, global
 or local, counts as high for this rule, so the first cycle after a reset is
-never a low cycle. A low in cycles v - 1 and v, with v a visit, makes v the low
+never a low cycle. Every cycle in which the input conditioner is in local reset
+or settling counts as high as well, because its reset clears the
+synchronizers. A conditioner reset therefore leaves a stuck readout stuck and
+masked. A low in cycles v - 1 and v, with v a visit, makes v the low
 cycle, and it restarts the high time at the next visit, not at v.
 
 The staged auto-mask bit of a readout is set when auto-mask is enabled, its
@@ -1198,7 +1202,7 @@ Offset   Name              Acc   Content
 0x0134   CLASS_POLICY      RO    POLICY_VETO decisions
 0x0138   SPIKE_OVERFLOW    RO    Dropped spike hits
 0x013C   PPS_STATUS        RO    [15:0] early pulses, [31:16] phase steps
-0x0140   TMR_MISMATCH      RO    Cycles in which a counter triplet disagreed, counted one cycle later
+0x0140   TMR_MISMATCH      RO    Cycles in which a triplet of COUNT disagreed, counted one cycle later
 0x0200   ENG_FIRED[e]      RO    0x0200 + 4e: decisions in which engine e fired
 0x0240   ENG_PASSED[e]     RO    0x0240 + 4e: decisions in which engine e passed
 0x0280   PRESC_COUNT[e]    RO    0x0280 + 4e: [15:0] prescale count of engine e
@@ -1323,11 +1327,15 @@ Count               A correction is                                             
 QUEUE_ECC_COUNT     a word 1 to 6 of a message that decodes with a single-bit       the cycle before the word is first
                     error as it is loaded into the output register. Each load       on TDATA
                     counts, so a message resent with RETRY counts its words again
-RATE_ECC_COUNT      a word of the visited record that decodes with a single-bit     the visit cycle v
-                    error and is used by the visit. Words that count as
+RATE_ECC_COUNT      a word of the visited record that decodes with a single-bit     v + 2, the write-back cycle of the
+                    error and is used by the visit. Words that count as             visit at cycle v
                     uncorrectable (a wrong index, another readout's record, a
-                    stale record) and the words ignored by the first visits after
-                    the global reset do not count, nor do HM_STATUS reads
+                    stale record) do not count. Nor do the words ignored by the
+                    first visits after the global reset, the count word at the
+                    first visit after a local reset, which restarts the count
+                    and overwrites it, and HM_STATUS reads. A visit that a
+                    monitor reset leaves without effect counts nothing, and the
+                    word is counted at the next visit that writes it back
 FLIGHT_ECC_COUNT    an entry that leaves the queue with a single-bit error, as it   t0 + L - 4
                     was stored in the cycle before it leaves. A flip of its
                     stored word counts whether it came while the entry waited

@@ -1,5 +1,4 @@
 Known issues
-============
 
 The block is not released. The entries under Open before release stand
 between it and a release. Each entry names a test, target, figure or design
@@ -13,8 +12,10 @@ Open before release
 -------------------
 
 - The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state, the neuron update datapath, the accumulators and the parameter copies) change the architecture and have had no review of their own.
+- ``tb_upset_count_beat`` has not been run since the flag that TMR_MISMATCH counts was made to take the disagreement of the counters heartbeat triplet, so it stays listed as failing. On the earlier RTL it read TMR_MISMATCH as 0 after eight heartbeat upsets, where the model expects 8. The unit test ``counters_beat_upset`` passes on the changed RTL and fails on the earlier one.
+- ``tb_upset_count_adjacent`` has not been run since the weight memories and host ports of the neuron layers were made to pass their disagreement to the layer without a register of their own, so it stays listed as failing. On the earlier RTL it read UPSET_COUNT of L2 as 6 after six pairs of upsets in adjacent cycles, where the model expects 12. The unit test ``neuron_out_mismatch`` passes on the changed RTL and fails on the earlier one, for upsets in one cycle and in adjacent cycles.
+- The hardening changes of the monitoring, logging and link path (the log walks, the corrected-error counts and the triplets of the rate memory writes, the link error counters and the periodic pulse, with the stuck rule) have been reviewed (design review rows 35 to 38). The changes of the neural path, spike encoder, counters and trigger are reviewed apart. In tk_trigger, tk_cfg, tk_cfg_regs, tk_top and tk_defs.vh only the changed lines and the logic around them were read for this review.
 - CI misses its time targets. A ``.ci/run`` of commit a55e5bd in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` ran for over 90 minutes, against the 60-minute limit on 2 cores, and its mutants had not ended then. It spent 1,873 s for the simulator builds (1,095 s of it the top-level simulator), 134 s of lint and 229 s of proofs beside the tests, and 3,084 s on the tests (188 passed). It ran while the long runs, layouts and gate-level runs used the other six cores. No 8-core run was timed on this commit. The CI of commit 70bd945 passed in 2,381 s on 8 cores against the 30-minute aim, and a ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores. The builds and tests of that 2-core run already took 4,957 s, so build options and scheduling alone cannot bring it under 60 minutes. That needs fewer simulator builds or shorter cases. The cuts made so far are a simulator without forced triplet copies, shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, lint and the proofs beside the tests, no coverage points on the constant-selected unpacking line of ``tk_cfg_active.v`` (72,510 to 49,820 points in the top-level simulator), unit simulators compiled without optimization where that lowers their build and run time together, mutant copies built without coverage with the longest proof first, the tests started in the order of their 2-core times, and the coverage exclusions written once per ``make test``. With these the 30 mutant rows took 1,466 s of wall time on 2 cores (``python3 dv/mutants/mutants.py run --ci --jobs 2``, a quarter of the limit), of which the proof of M45 took 537 s in one slot. Tried and not taken: the health monitor and coincidence unit simulators at ``-O0``, whose builds took about half the CPU time while ``health_mon`` ran 8.5 times as long and ``coinc_directed`` over 5.7 times, and mutant copies compiled file by file, which found no more C++ in the compiler cache. Not yet tried: one configuration unit simulator for all its tests instead of two full builds (the testbench would have to turn the triplet checker off at run time for ``cfg_crc_fault`` and ``cfg_stuck``). The top-level build has no long serial part to split. In a 2-core ``.ci/run`` of this branch (its ``make tb-build`` step, on 2 cores of the shared machine under load) it took 1,133 s, of which Verilator's own run took 144 s on one core and the C++ compile and link 978 s on both, with only the final link (about 70 s) on one core again. The unit simulators then took 772 s, and lint passed in 89 s beside the tests. That run waited over an hour for the machine's build lock before its top-level build and was stopped early in its tests at the end of the session, so no 2-core time of the whole ``.ci/run`` exists for this branch.
-- The Icarus top-level case ``tb_short_icarus`` is over the 3-minute target. Its origin is at cycle 512 and it ends at cycle 908 counted from reset, so it runs three particles and a TREADY stall in the 396 cycles after the origin. ``make test-tb_short_icarus`` on this RTL took 190.9 s of wall time (33.9 s the compile and 157.0 s the run, about 10 cycles a second) at a load average of 9 to 18 on 8 cores, and a case with a commit would take about 100 s more. Over a third of the run time goes to the hand-built prefix adders of the time tag, which Icarus evaluates whole again for every bit that reads them. Writing them as plain sums under a define for Icarus alone halves the run, but it was not done, because the Icarus build would then simulate other RTL than the shipped one.
 
 Design
 ------
@@ -32,24 +33,19 @@ Verification
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
 - No 32-bit event or class counter wraps in simulation time, because that takes 2^32 events. Counter wrap is tested by near-wrap values written into all three copies in the ``counters`` unit test. At the top level ``tb_counter_wrap`` wraps the 16-bit time base and the prescale counts under ``make test-long`` only, while in ``make test`` ``tb_upset_100k`` decides events across the time base wrap and ``tb_prescale`` brings the prescale counts round.
 - The mutant equivalence proofs run at the proof size. Rows whose text occurs more than once in their file (now M45 only) are found by their line number alone, so an edit above such a row must correct its number. The draw can pick a line inside a constant function, which makes a weak mutant.
-- The top-level upset cases reach only triplet copies and memory arrays, because the testbench cannot deposit into plain flops under Verilator. The unprotected groups of ``doc/upsets.rst`` and the coded words of the message queue, a register array, are therefore not upset at the top level. The queue words are flipped in the ``evt_out_upset`` unit test.
+- The top-level upset cases reach triplet copies, memory arrays and three plain registers that ``dv/tb/tb.vlt`` makes public (the decoded row and the coded copy of every weight bank, and the message queue slots). The other unprotected groups of ``doc/upsets.rst`` are not upset at the top level, because the testbench cannot deposit into a flop that is not public under Verilator.
+- The decoded row flips of ``tb_upset_weight_writeback`` fall in quiet spans with no spike, so the change of one tick's sums that an upset of this unprotected register can make is not checked at the top level. Its flips of the decoded row and the coded copy are timed by the design's own write-back load and port capture strobes, because the specification gives no cycle for either. A strobe in a wrong cycle would move the flip, and only a changed count or read-back would show it.
 - The testbench applies upsets, forced words and heartbeat levels in a slot 2 ns after the rising edge, which gives the same cycle in Verilator and in the team's simulator. Of the cases with ``hb`` lines only ``tb_local_reset_count`` was run in the team's simulator to show it, and ``tb_upset_log_walk`` was not run there again.
-- The decoded row register of a weight bank and its coded copy are plain flops, which the top-level testbench cannot reach, so the upsets of design review rows 23 and 24 (the weight write-back and the host read-back) are tested in the ``neural`` unit test only, on layer-1 core 2.
-- QUEUE_ECC_COUNT has no top-level case, because the message queue is a register array that the testbench cannot reach.
 - No top-level case makes a weight row uncorrectable, so WEIGHT_UNCORR and CORE_INVALID are never checked in a message. The flags are checked per tick in the ``neural`` unit test and their join into the event in the trigger unit tests.
 - The long upset runs (``tb_upset_100k`` and ``tb_upset_2M``) check decisions, messages, counters, read-backs and PREADY, but not UPSET_COUNT, because the testbench does not count their upsets by unit group. The shorter ``tb_upset_*`` cases check every group's count.
 - The coincidence unit, trigger, link group, counters, event output and input conditioner gather their triplet mismatches without a register, so ``tb_upset_mismatch`` flips the mismatch triplets of the configuration unit, health monitor, spike encoder, both neuron layers and fault manager only.
 - ``python3 dv/mutants/mutants.py draw --add --count 1`` without ``--kind`` appends every candidate line of the control half, because a count of 0 in the split is taken as no limit. Single rows are drawn with ``--kind data`` or ``--kind control``.
 - The model refuses a setup commit of HM_WINDOW that can take effect after the sweep counter has passed the new window, because the phase of the rate windows then depends on the cycle of the flush, which the model does not track. The upset cases commit the health words first for this reason.
 - The trigger takes a head word that reaches the head register already past its due cycle out one cycle after it arrives. This cannot happen while the time base and the queue follow their proved invariants, and no test reaches it.
-- ``counters_stuck`` with ``+seed=6`` (its simulator run by hand, because ``make test-counters_stuck`` fixes seed 3) draws 28 random local resets, under the floor of 30 that the test asks for, and fails although every model comparison passes. The number of resets depends on the draw, and over seeds 1 to 10 it ranges from 28 to 55.
-- ``cfg_commit`` with ``+seed=2`` (its simulator run by hand, because ``make test-cfg_commit`` fixes seed 1) has its first commit refused at word 0xD (HM_DEAD_OFF) and ends at its watchdog. The cause is thought to be the random configuration, which legalizes each word on its own, so a draw that writes HM_DEAD_ON and leaves HM_DEAD_OFF at its reset value breaks the rule between the two words, and the design refuses the commit as the specification asks. HM_HOT_OFF and TIME_TOLERANCE could fail the same way.
-- A sweep of seeds 1 to 10 over the unit tests that take ``+seed`` (run by hand, not in ``make test``, and stopped before it ended for some cfg, coinc and health tests) found more failures that are thought to be in the stimulus, not in the design. ``trigger_upset`` fails with seeds 4 and 8, where two of its upsets land in one in-flight entry, first in its queue slot and then in the head register that holds it, which is beyond the single-upset bar (traced for seed 4 only). ``trigger_random`` fails with seeds 4, 5, 6, 7, 8 and 10, because no storm phase at W = 1 is drawn, so its check for decisions two cycles apart has nothing to count. ``cfg_commit`` with seed 3 and ``cfg_upset``, ``cfg_flop_upset`` and ``cfg_copy_upset`` with seed 2 are refused at word 0xD, as ``cfg_commit`` is with seed 2.
-- A unit simulator that ends a failure with ``$finish`` exits with 0, as the ``cfg`` testbench does at its watchdog, so ``make test-NAME`` run alone can report such a failure as a pass. ``make test`` judges every test by its PASS or FAIL line and is not misled.
 - The HM_STATUS reads of the upset cases may wait up to 1,024 cycles, a bound the testbench chose because the specification gives none.
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
-- The model refuses a hit in the tick where a spike encoder reset's settle time ends and a window that closes during a trigger reset, because the specification leaves both open. It takes HM_WINDOW and the health thresholds from the cycle after the flush, and ``busy_i`` covers the mask updates after the safe load of ``tb_safe_mode`` for that reason.
-- RATE_ECC_COUNT, FLIGHT_ECC_COUNT, FAULT_ECC_COUNT and MASKLOG_ECC_COUNT are read at the top level only by ``tb_upset_rate_ecc``, ``tb_upset_flight_ecc`` and ``tb_upset_log_walk``. Their expected values are the numbers of single flips that each case places, counted in the case file, because the model does not compute these counts. The corrected-word pulses are checked cycle by cycle in ``leaf_log_fifo``, ``fault_mgr``, ``evt_out_upset`` and ``trigger_upset``, per visit in ``health_mon``, and the register reads in ``cfg_regs``.
+- The model refuses a window that closes during a trigger reset, because the specification leaves it open. It takes HM_WINDOW and the health thresholds from the cycle after the flush, and ``busy_i`` covers the mask updates after the safe load of ``tb_safe_mode`` for that reason.
+- QUEUE_ECC_COUNT, RATE_ECC_COUNT, FLIGHT_ECC_COUNT, FAULT_ECC_COUNT and MASKLOG_ECC_COUNT are read at the top level only by ``tb_upset_queue_ecc``, ``tb_upset_rate_ecc``, ``tb_upset_flight_ecc`` and ``tb_upset_log_walk``, and the corrected rows of NN_ECC_COUNT after planted errors only by ``tb_upset_weight_writeback``. Their expected values are the numbers of single flips that each case places, counted in the case file, because the model does not compute these counts. The corrected-word pulses are checked cycle by cycle in ``leaf_log_fifo``, ``fault_mgr``, ``evt_out_upset`` and ``trigger_upset``, per visit in ``health_mon``, and the register reads in ``cfg_regs``.
 - The fault and mask log walks meet random pushes, pops and bit flips only in ``leaf_log_fifo``. The ``fault_mgr`` and ``health_mon`` tests flip log entries in directed cases.
 - No top-level case raises CFG_ECC, WEIGHT_ECC or FLIGHT_ECC together with a watchdog fault, so the mixed order of the fault log is tested only in the ``fault_mgr`` unit test, which raises all sources in one cycle.
 - The stuck-state hooks and ``force_cfg`` turn every assertion off for a few cycles around a deposit, because the triplet checkers see three copies change with no load.
@@ -57,6 +53,8 @@ Verification
 - An upset that the testbench writes through VPI reaches the logic behind a triplet copy only because it is written 2 ns after the rising edge, before the falling edge at which Verilator evaluates the copies. A VPI write into a copy at the falling edge or after it is missed in part, and nothing reports it.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
+- The specification does not say whether a corrected count word counts in RATE_ECC_COUNT at the first visit after a HEALTH local reset, which restarts the count without using the word. The RTL counts it (design review row 29).
+- ``tb_upset_ecc_count``, the only top-level case that flips the triplets of the corrected-error counts, was run in the team's simulator only. Its Verilator run, which ``make test`` makes, has not been done yet.
 
 Implementation
 --------------
@@ -85,5 +83,6 @@ Limits beyond the single-upset bar
 - Two upsets in one weight row within one scrub period of the row make it uncorrectable. It raises WEIGHT_ECC and then contributes nothing to the sums, and its core or output neuron stays invalid until the host rewrites the row.
 - Two upsets in one rate memory word within one sweep (256 cycles) make the word uncorrectable at the next visit of its readout. That readout's count then restarts in an incomplete window, or its last count is taken as 0 or its high time as the specification gives, with no flag.
 - Two upsets in one in-flight entry while it waits make the entry uncorrectable, and its event is decided DEAD, early, when it reaches the head of the queue, with a FLIGHT_ECC fault.
+- The head register of the in-flight queue is loaded from the head entry's slot in every cycle. An upset of that register while the slot already holds a corrected error makes the head word uncorrectable for one cycle, and a FLIGHT_ECC fault is logged. The event stays in the queue and is decided at its own t0 + L from the slot, which still corrects, unless that cycle is the one in which it leaves the queue, when it is decided DEAD at t0 + L. Neither outcome is the early DEAD decision of the line above. ``trigger_upset`` keeps its upsets clear of this case, and a probe on a copy of its testbench showed both outcomes.
 - Upsets of one bit in two copies of a link error counter within one cycle leave the count wrong until the link group is reset, and the same in the periodic pulse count, its flags or the decoded period shifts every later periodic pulse until the next host commit or safe load.
 - Upsets of one bit in two copies of any other triplet within one cycle (a membrane, refractory count or counter, for example) leave its voted value wrong, because the copies refresh from the vote. The error stays for as long as the register keeps the value.

@@ -5,12 +5,16 @@ Every flip-flop and memory word of the block falls in one of three groups.
 Control state, counters, the active configuration and the decision path are
 held in triplicated registers (``tk_tmr_reg``), whose copies are voted and
 refreshed every cycle, so a single upset is corrected at the next clock edge
-and counted in UPSET_COUNT of its unit group. Stored data (weights, the shadow
-set, the rate memory, the in-flight queue, the fault log, the mask log and the
-message queue) is held in SEC-DED words, so a single upset is corrected when
-the word is read and counted where the specification says. The remaining flops
-are unprotected, and the table below lists them by group with the worst effect
-of one upset, found by reading the RTL.
+and counted in UPSET_COUNT of its unit group. The disagreements of every
+triplet of a unit, those of the weight memories and host ports of the neuron
+layers included, pass the same number of registers on their way to
+UPSET_COUNT, so an upset is counted with the same delay whichever triplet it
+hits. Stored data (weights, the shadow set, the rate memory, the in-flight
+queue, the fault log, the mask log and the message queue) is held in SEC-DED
+words, so a single upset is corrected when the word is read and counted where
+the specification says. The remaining flops are unprotected, and the table
+below lists them by group with the worst effect of one upset, found by reading
+the RTL.
 
 The release bar is that a single upset never hangs a port or the decision
 path, never leaves a wrong weight, configuration word, mask, count or log entry
@@ -103,7 +107,7 @@ Unprotected flops
      - Yes
    * - HEALTH
      - Rate memory read register and the write and bypass data registers of its wrapper
-     - A flipped bit of a code word, corrected at the visit or at the HM_STATUS read, and counted in RATE_ECC_COUNT at a visit
+     - A flipped bit of a code word, corrected at the visit or at the HM_STATUS read, and counted in RATE_ECC_COUNT at the write-back of a visit
      - One sweep
      - Yes
    * - COINC
@@ -126,20 +130,15 @@ Unprotected flops
      - The spikes of one tick change
      - 16 cycles (one tick)
      - Yes
-   * - SPIKE
-     - Pending counts
-     - One false or lost spike
-     - 48 cycles
-     - Yes
    * - L1, L2
-     - Spike latches, gated weights, decoded rows and spike outputs
-     - The spikes or input sum of one tick change
-     - 16 cycles (one tick)
+     - Spike latches, gated weights of layer 1, decoded rows and spike outputs
+     - The spikes or input sum of one tick change. A neuron that fires falsely then stays silent for its refractory count, as after a noise input that fires it
+     - 16 cycles (one tick), 240 after a false fire
      - Yes
    * - L1, L2
      - Threshold copy of each core and output neuron
-     - One spike decision at an update is wrong, which acts as one false or lost spike
-     - 16 cycles (one tick)
+     - One spike decision at an update is wrong, which acts as one false or lost spike. A false fire resets the membrane and loads the refractory count, so the neuron stays silent for up to 15 ticks, as after a noise input that fires it
+     - 240 cycles (15 ticks)
      - Yes
    * - L1, L2
      - Weight read register, coded copy and write-back word
@@ -193,6 +192,8 @@ Unit    Group                                        Triplets
 HEALTH  Write enable and write address of the rate   ``u_health_mon.u_rate.u_rate_ram.g_macro.u_write``
         memory wrapper                               (bit 8 the enable, bits 7:0 the address)
 HEALTH  Bypass flag of the rate memory wrapper       ``u_health_mon.u_rate.u_rate_ram.g_macro.u_bypass``
+SPIKE   Pending counts of the 256 inputs             ``u_spike_enc.u_pend`` (bits 2i + 1 and 2i the
+                                                     count of input i)
 SPIKE   Drop count pipeline that feeds               ``u_spike_enc.u_drop`` (drop flags),
         SPIKE_OVERFLOW                               ``u_spike_enc.u_drop_groups`` (sums of 16 flags),
                                                      ``u_spike_enc.u_drop_count`` (the count of the cycle)
@@ -207,22 +208,36 @@ clock-to-output time. A write that is lost or misplaced by upsets in two copies 
 is outside the bar. The record's stored readout index and sweep parity then
 still mark the record uncorrectable or stale at its next visit.
 
+A pending count moves by two when its high bit flips, which acts as two false
+spikes on an idle input, or as two hits that a saturated input under a storm
+takes without dropping them, so SPIKE_OVERFLOW would stay two low. The 512
+count bits are therefore a triplet, which adds 1,024 flops to the encoder. The
+vote puts one gate ahead of the count adder, and the counts still load in
+every cycle. Upsets of one bit in two copies of a count within one cycle move
+the count by one or two, as one upset of a plain count would.
+
 The drop count keeps its three stages, so SPIKE_OVERFLOW counts each cycle's
 drops three cycles later, as before. Triplets were chosen over a coded word
 because every stage is a sum that a code would have to be computed around at
-each adder. Upsets in two copies of one stage in one cycle leave SPIKE_OVERFLOW
-wrong by at most the drops of that cycle.
+each adder. Upsets of one bit in two copies of one stage in one cycle move
+SPIKE_OVERFLOW by the weight of that bit, whatever the drops of the cycle were.
+That is up to 256 in the count stage, 16 in a group stage and 1 in the flag
+stage.
 
-The flag counted in TMR_MISMATCH counts its own disagreement as that of any
-other counter triplet, so an upset of one copy adds one to both TMR_MISMATCH
-and UPSET_COUNT of COUNT, and a real disagreement in the same or the next
-cycle is still counted. Upsets in two copies in one cycle can add or lose one
-count of TMR_MISMATCH.
+The flag counted in TMR_MISMATCH takes the disagreement of every triplet of
+the counters unit, the heartbeat included, and counts its own disagreement as
+that of any other counter triplet. An upset of one copy of any of them
+therefore adds one to both TMR_MISMATCH and UPSET_COUNT of COUNT, and a real
+disagreement in the same or the next cycle is still counted. Upsets in two
+copies in one cycle can add or lose one count of TMR_MISMATCH.
 
 Each readout has a single two-flop synchronizer, and its upset acts on the
 block exactly as a one-cycle glitch on the readout would. The health monitor
 restarts a readout's high time only on a low of at least two cycles, so such a
 glitch on a stuck-high readout neither clears its stuck flag nor delays it.
+The reset and settle cycles of the conditioner count as high for the same
+rule, so a watchdog reset of the conditioner, which clears every synchronizer,
+leaves a stuck readout stuck and masked.
 
 The ``busy_i`` and ``pps_i`` synchronizers are three two-flop copies behind a
 bitwise vote (``tk_sync_vote``). One upset in any of their six flops is
@@ -298,21 +313,27 @@ Instance                                                            Contents
 ``u_neuron_l2.u_invalid``                                           NN_INVALID[31:16]
 ==================================================================  =========================
 
-The registers that compute the next membrane are triplets as well, because
-an upset in any of them in the cycles that feed an update would be written
-into the voted membrane or count, where the part of the error below 2^k never
-leaks away. They are the leak shift copy, the shifted membrane, the leak term
-and the sum of each neuron, its tick accumulator, and the copies of the reset
-value and refractory count of each core and output neuron. The sum loads at
-calc and refreshes from its vote otherwise. The others load in every cycle,
-so a flipped copy is replaced at the next clock edge. Each upset is counted
-once in UPSET_COUNT of its layer. These triplets add 20,320 flops: 132 for
-each layer-1 neuron, 40 for each layer-1 core and 174 for each output neuron.
-Each puts one vote ahead of the logic it feeds (the shifter select, the
-subtract, the tick adder, the clamp and threshold compare, and the membrane
-and count selects), and the accumulator's vote sits inside its accumulate
-loop. The threshold copy stays a plain flop, because its upset changes only
-one spike decision.
+The registers that compute the next membrane are triplets as well, because an
+upset in any of them in the cycles that feed an update would be written into
+the voted membrane or count, where the part of the error below 2^k never leaks
+away. They are the leak shift copy, the shifted membrane, the leak term and
+the sum of each neuron, its tick accumulator, the pair sums of the gated
+weights of each output neuron, and the copies of the reset value and
+refractory count of each core and output neuron. The sum loads at calc and
+refreshes from its vote otherwise. The others load in every cycle, so a
+flipped copy is replaced at the next clock edge. Each upset is counted once in
+UPSET_COUNT of its layer. These triplets add 21,216 flops: 132 for each
+layer-1 neuron, 40 for each layer-1 core and 230 for each output neuron. Each
+puts one vote ahead of the logic it feeds (the shifter select, the subtract,
+the row adders, the tick adder, the clamp and threshold compare, and the
+membrane and count selects), and the accumulator's vote sits inside its
+accumulate loop. The threshold copy stays a plain flop, because its upset
+changes only one spike decision.
+
+A layer-2 pair sum adds two gated 6-bit weights into 7 bits, so a flip of its
+top bit would move the tick input by 64, twice what one false or lost layer-1
+spike can. Layer 1 registers its gated weights one by one, and a flip there
+moves the input by at most 32, so those registers stay plain.
 
 ================================================================  ==============================================
 Instance                                                          Contents
@@ -329,6 +350,8 @@ Instance                                                          Contents
 ``u_neuron_l2.g_out[n].u_out.u_update.u_shifted``                 As in layer 1
 ``u_neuron_l2.g_out[n].u_out.u_update.u_leaked``                  As in layer 1
 ``u_neuron_l2.g_out[n].u_out.u_update.u_sum``                     As in layer 1
+``u_neuron_l2.g_out[n].u_out.u_pair``                             Gated weights added in pairs, four sums of
+                                                                  7 bits, read by the row adders
 ``u_neuron_l2.g_out[n].u_out.u_acc``                              Tick input sum, 13 bits, read at calc
 ``u_neuron_l2.g_out[n].u_out.u_reset_value``                      As in layer 1
 ``u_neuron_l2.g_out[n].u_out.u_refractory_value``                 As in layer 1
@@ -387,6 +410,15 @@ mismatch output in the cycle of each flip. At the top level,
 ``tb_upset_neuron_datapath`` flips copies of the same triplets in both layers
 every 2 to 5 cycles, so that every tick phase is hit, and checks decisions,
 messages and UPSET_COUNT of both layers against the model.
+
+``spike_pend_upset`` flips one copy of the pending count of an idle input and
+of an input saturated by a storm, in both bits, and compares the spikes, the
+drop count and the mismatch flag with an upset-free reference of the encoder.
+``neuron_out_pair_upset`` flips one copy of a layer-2 pair sum, the top bit
+included, and checks that the membrane after the update is unchanged and that
+the mismatch flag rises in one cycle. ``neuron_out_scrub_count`` checks that a
+correction is counted only when its write-back is done, also when a host write
+of the row takes the write-back's slot or a local reset comes between.
 
 The log walk has a leaf test (``leaf_log_fifo``) that runs the log FIFO at the
 sizes of both logs and at four entries against a model of its slots, with

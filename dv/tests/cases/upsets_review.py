@@ -15,6 +15,14 @@ MISMATCH_FLOP = "*.u_counters.u_mismatch_seen"
 COUNTER = "*.u_counters.u_event_number.u_count"
 MISMATCH_FEEDS = ["*.u_counters.*"]
 
+# Heartbeat triplet of the counters unit, one of the triplets that TMR_MISMATCH counts
+COUNT_BEAT = "*.u_counters.u_beat"
+
+# A triplet behind the mismatch register of a weight memory, and one that the layer gathers
+# directly (? stands for the brackets of the generate index)
+L2_BANK_FLAG = "*.u_neuron_l2.g_out?4?.u_out.u_bank.u_single"
+L2_MEMBRANE = "*.u_neuron_l2.g_out?4?.u_out.u_update.u_membrane"
+
 # Write enable with write address, and bypass register, of the rate memory
 RATE_WRITE = [
     "*.u_health_mon.u_rate.u_rate_ram.g_macro.u_write",
@@ -82,6 +90,54 @@ def upset_tmr_mismatch(stim):
 
 
 upset_tmr_mismatch.seed = 281
+
+
+def upset_count_beat(stim):
+    """Heartbeat triplet of the counters unit, counted in TMR_MISMATCH as in UPSET_COUNT."""
+    origin, gen = _start(stim)
+    ledger = U.UpsetLedger()
+    last = casekit.mix(gen, origin + 200, 12, 300, charged_every=3, jitter=60)
+
+    # One copy of the heartbeat at a time, far enough apart to count each alone
+    cycle = origin + 300
+    for k in range(8):
+        stim.upset_at(cycle, COUNT_BEAT, 2401 + k)
+        ledger.add(cycle, COUNT_BEAT)
+        cycle += 97
+    stim.note("%d upsets, TMR_MISMATCH %d" % (len(ledger.hits), ledger.tmr_mismatch(MISMATCH_FEEDS)))
+
+    # Read UPSET_COUNT first, so that a wrong TMR_MISMATCH is seen after it, then both at the end
+    stim.timed_rd(cycle + 20, U.UPSET_COUNT + 4 * W.COUNT, ledger.count(W.COUNT, cycle + 20), 0xFFFF)
+    stim.timed_rd(cycle + 28, C.TMR_MISMATCH, ledger.tmr_mismatch(MISMATCH_FEEDS, cycle + 28))
+    stim.extra_exp += ledger.lines() + [U.tmr_mismatch_line(ledger, MISMATCH_FEEDS)]
+    _no_fault(stim)
+    casekit.finish(stim, max(last, cycle + 100))
+
+
+upset_count_beat.seed = 287
+
+
+def upset_count_adjacent(stim):
+    """A weight memory flag of layer 2, then a membrane in the next cycle, which count twice."""
+    origin, gen = _start(stim)
+    ledger = U.UpsetLedger()
+    last = casekit.mix(gen, origin + 200, 12, 300, charged_every=3, jitter=60)
+
+    # Six pairs, the membrane one cycle after the flag
+    cycle = origin + 300
+    for k in range(6):
+        stim.upset_at(cycle, L2_BANK_FLAG, 2601 + 2 * k)
+        ledger.add(cycle, L2_BANK_FLAG)
+        stim.upset_at(cycle + 1, L2_MEMBRANE, 2602 + 2 * k)
+        ledger.add(cycle + 1, L2_MEMBRANE)
+        cycle += 97
+    stim.note("%d upsets in %d cycles" % (len(ledger.hits), len({c for c, _ in ledger.hits})))
+    stim.extra_exp += ledger.lines()
+    _no_fault(stim)
+    casekit.finish(stim, max(last, cycle + 100))
+
+
+upset_count_adjacent.seed = 289
 
 
 def upset_rate_write(stim):
@@ -271,10 +327,75 @@ def upset_flight_ecc(stim):
 upset_flight_ecc.seed = 285
 
 
+# Pulse and count triplets of the corrected-error counts, in the fault group of UPSET_COUNT
+ECC_COUNT = "*.u_ecc_count*"
+ECC_COUNTS = (0x0518, 0x051C, 0x0520, 0x0524, 0x0528)
+
+
+# Coded bits of the three 32-bit slices of a rate memory word; the rest are pad bits
+RATE_CODED = (32, 31, 31)
+
+
+def _rate_seed(base):
+    """First seed from base whose flip of one rate word lands on a coded bit of its slice."""
+    seed = base
+    while True:
+        mask = (1 << 64) - 1
+        state = (seed * 2654435761 + 977) & mask
+        draws = []
+        for _ in range(3):
+            state = (state * 6364136223846793005 + 1442695040888963407) & mask
+            draws.append(state >> 33)
+        if draws[2] % 32 < RATE_CODED[draws[0] % 3]:
+            return seed
+        seed += 1
+
+
+def upset_ecc_count(stim):
+    """Single upsets in the corrected-error count triplets around and away from counted rate words."""
+    origin, gen = _start(stim)
+    last = casekit.mix(gen, origin + 200, 20, 400, charged_every=3, jitter=60)
+
+    # One rate word flipped half a sweep before its visit v, then count copies flipped
+    # around v, where the correction passes the pulse and count triplets, and later. Flips
+    # are two cycles apart, because the triplet checker takes two flips of one triplet in
+    # consecutive cycles as a copy that was not repaired.
+    ledger = U.UpsetLedger()
+    visits = []
+    sweep = origin // 256 + 2
+    for k in range(12):
+        readout = (53 * k + 11) % C.N_RO
+        cycle = sweep * 256 + readout + 128
+        stim.upset_at(cycle, "%s@%d" % (RATE_WORDS, readout), _rate_seed(3301 + 20 * k))
+        visit = cycle + 128
+        visits.append(visit)
+        for j, offset in enumerate((k % 4 - 1, k % 4 + 1, 90)):
+            stim.upset_at(visit + offset, ECC_COUNT, 4401 + 10 * k + j)
+            ledger.add(visit + offset, ECC_COUNT)
+        sweep += 2
+    stim.note("%d count upsets from %d to %d" % (len(ledger.hits), ledger.hits[0][0], ledger.hits[-1][0]))
+
+    # Read the fault group and the rate count in mid-run, and every count at the end
+    middle = visits[5] + 120
+    stim.timed_rd(middle, U.UPSET_COUNT + 4 * 11, ledger.count(11, middle), 0xFFFF)
+    stim.timed_rd(middle + 8, RATE_ECC_COUNT, 6)
+    stim.extra_exp += ledger.lines()
+    for addr in ECC_COUNTS:
+        stim.extra_exp += ["reg %04X %X FFFFFFFF" % (addr, len(visits) if addr == RATE_ECC_COUNT else 0)]
+    _no_fault(stim)
+    casekit.finish(stim, max(last, visits[-1] + 400))
+
+
+upset_ecc_count.seed = 286
+
+
 CASES = {
     "upset_tmr_mismatch": upset_tmr_mismatch,
+    "upset_count_beat": upset_count_beat,
+    "upset_count_adjacent": upset_count_adjacent,
     "upset_rate_write": upset_rate_write,
     "upset_log_walk": upset_log_walk,
     "upset_rate_ecc": upset_rate_ecc,
     "upset_flight_ecc": upset_flight_ecc,
+    "upset_ecc_count": upset_ecc_count,
 }

@@ -7,6 +7,7 @@ module tb_counters;
 
   localparam N_ENG = 16;
   localparam MAX_CYCLES = 300000;
+  localparam LRST_GAP_MAX = 350;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -146,6 +147,7 @@ module tb_counters;
   bit lrst_h[MAX_CYCLES];
   int lrst_left = 0;
   int lrst_permille = 0;
+  int lrst_quiet = 0;
   int local_resets = 0;
   bit stuck = 1'b0;
   int stuck_at = -1;
@@ -162,6 +164,7 @@ module tb_counters;
   int pps_period;
   int pps_mode;
   int next_early = -1;
+  int early_permille = 500;
 
   task automatic fail(input string msg);
     errors++;
@@ -367,7 +370,7 @@ module tb_counters;
       endcase
       next_pps = n + pps_period;
       // Early pulses between the regular ones
-      if (pps_mode == 1 && chance(500)) next_early = n + 100 + below(pps_period - 300);
+      if (pps_mode == 1 && chance(early_permille)) next_early = n + 100 + below(pps_period - 300);
     end
     if (n == next_early) begin
       pps = 1'b1;
@@ -435,8 +438,13 @@ module tb_counters;
     end
     if (n == 200) preload_near_wrap();
 
-    // Local resets of the unit, and a spacing that has seen an edge but reads zero
-    if (lrst_left == 0 && !stuck && chance(lrst_permille)) lrst_left = 16;
+    // Local resets of the unit, and a spacing that has seen an edge but reads zero.
+    // A reset is forced after LRST_GAP_MAX quiet cycles, because the draw alone
+    // can fall short of the reset count that the test asks for.
+    if (lrst_left == 0 && !stuck &&
+        (chance(lrst_permille) || (lrst_permille != 0 && lrst_quiet >= LRST_GAP_MAX)))
+      lrst_left = 16;
+    lrst_quiet = lrst_left != 0 ? 0 : lrst_quiet + 1;
     if (stuck && beat_low_cycles >= 500 && lrst_left == 0) begin
       $display("[%0d] beat low for %0d cycles, starting the local reset", n, beat_low_cycles);
       lrst_left = 16;
@@ -597,7 +605,10 @@ module tb_counters;
     end else begin
       // Locked on a nominal PPS
       run_pps(0, 1000, 5200, 300);
-      // Early pulses are ignored and counted
+      // Early pulses are ignored and counted, three of them while locked
+      early_permille = 1000;
+      run_pps(1, 1000, 3000, 100);
+      early_permille = 500;
       run_pps(1, 1000, 5200, 1000);
       // Slow and fast clocks within tolerance
       run_pps(0, 1015, 4200, 1015);
@@ -611,11 +622,20 @@ module tb_counters;
       run_pps(2, 1000, 2500, 1000);
       run_pps(1, 1700, 3500, 100);
       run_pps(0, 1000, 4500, 333);
-      // Returns without a pending mission time, at phases on both sides of the half second
+      // Returns without a pending mission time, alternately before and past the half second
       mtime_on = 1'b0;
-      repeat (8) begin
+      for (int r = 0; r < 8; r++) begin
+        int period;
+        int target;
+        int first;
         run_pps(2, 1000, 2600, 1000);
-        run_pps(0, 990 + below(20), 3200, 1 + below(999));
+        period = 990 + below(20);
+        target = r % 2 == 0 ? 50 + below(400) : 550 + below(400);
+        // Place the first pulse so that the second, which re-acquires, meets the
+        // flywheel count drawn for it. Its edge is seen two cycles after the pulse.
+        first = int'((64'(target) + 3000 - 3 - t_cyc - 64'(period)) % 1000);
+        if (first == 0) first = 1000;
+        run_pps(0, period, 3200, first);
       end
       mtime_on = 1'b1;
       // Random mixture

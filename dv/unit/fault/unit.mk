@@ -53,3 +53,23 @@ test-upset_count: $(BUILD)/fault/upset_tb/Vtb_upset_count
 		+verilator+quiet $(call cov_file,upset_count))
 
 PREBUILD += $(BUILD)/fault/upset_tb/Vtb_upset_count
+
+# Corrected memory error counts, with flips into their own triplets
+ECC_COUNT_RTL := rtl/tk_ecc_count.v rtl/tk_counters_count.v rtl/tk_tmr_reg.v
+ECC_COUNT_TB := dv/unit/fault/tk_ecc_count_tb.sv dv/checkers/tk_tmr_reg_chk.sv
+TESTS += ecc_count
+
+$(BUILD)/fault/ecc_tb/Vtb_ecc_count: $(ECC_COUNT_RTL) $(ECC_COUNT_TB) rtl/tk_defs.vh
+	@mkdir -p $(@D)
+	@echo "Building the corrected error count testbench in $(@D)"
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl \
+		--top-module tk_ecc_count_tb --Mdir $(@D)/obj -o ../Vtb_ecc_count -j $(UNIT_JOBS) $(UNIT_NO_OPT) $(COV_VFLAGS) \
+		$(ECC_COUNT_RTL) $(ECC_COUNT_TB) > $(@D)/build.log 2>&1 \
+		|| (tail -n 30 $(@D)/build.log; echo "FAIL ecc_count: build failed"; exit 1)
+
+.PHONY: test-ecc_count
+test-ecc_count: $(BUILD)/fault/ecc_tb/Vtb_ecc_count
+	$(call unit_run,ecc_count,$(BUILD)/fault/ecc_count/run.log,cd $(BUILD)/fault/ecc_count && ../ecc_tb/Vtb_ecc_count +name=ecc_count \
+		+seed=7 +verilator+rand+reset+2 +verilator+seed+7 +verilator+quiet $(call cov_file,ecc_count))
+
+PREBUILD += $(BUILD)/fault/ecc_tb/Vtb_ecc_count
