@@ -80,5 +80,5 @@ bind tk_counters tk_counters_chk u_tk_counters_chk (
     .snap_live_o         (snap_live_o),
     .snap_dead_o         (snap_dead_o),
     .tmr_mismatch_count_o(tmr_mismatch_count_o),
-    .counted_mismatch    ((|mismatch) || seen_mismatch)
+    .counted_mismatch    ((|mismatch) || beat_mismatch || seen_mismatch)
 );
