@@ -230,7 +230,7 @@ reading.
      - An upset of one copy of the counters unit's heartbeat triplet counts in UPSET_COUNT of COUNT but not in TMR_MISMATCH, because the flag that TMR_MISMATCH counts leaves out the heartbeat's disagreement. The reference model counts every triplet of the unit, so the two registers disagree with it and with each other.
      - Low
      - The flag takes the heartbeat's disagreement, so TMR_MISMATCH counts every triplet of COUNT as UPSET_COUNT does.
-     - counters_beat_upset. tb_upset_count_beat is not yet run on the fixed RTL (see known issues)
+     - counters_beat_upset, tb_upset_count_beat (TMR_MISMATCH and UPSET_COUNT of COUNT against the model)
    * - 31
      - An upset of the plain threshold copy in an update cycle can fire a neuron that would not fire. The fire resets the membrane and loads the refractory count, so the neuron is silent for up to 15 ticks, while the upset table gives the group a bound of one tick. A noise input that fires the neuron acts the same way, so the bar is met, but the bound is short.
      - Low
@@ -250,7 +250,7 @@ reading.
      - The mismatch of a triplet in a weight memory or a weight port passes one register more than the membranes and the other triplets of its layer before the layer counts it. An upset of a weight memory flag in cycle n and of a membrane in cycle n + 1 count once in UPSET_COUNT, and upsets of both in one cycle count twice, while the register map counts the cycles with a disagreement.
      - Low
      - The memories and ports pass their disagreement on without a register of their own, so every triplet of a layer reaches its count through the layer's mismatch triplet alone.
-     - neuron_out_mismatch (upsets in one cycle and in adjacent cycles). tb_upset_count_adjacent is not yet run on the fixed RTL (see known issues)
+     - neuron_out_mismatch (upsets in one cycle and in adjacent cycles), tb_upset_count_adjacent (UPSET_COUNT of L2 against the model)
 
 Hardening of the monitoring, logging and link path
 --------------------------------------------------
