@@ -874,6 +874,30 @@ module tk_health_mon_tb;
       $display("  ok: readout %0d, count word restarted after a local reset, no correction", r);
   endtask
 
+  // Flip one bit of word s of readout r before a visit that overwrites the word without using
+  // it, and check that nothing counts, as for the count word after a local reset. The high
+  // time of a readout with a low cycle restarts at 0, and the last count at the end of a
+  // window is replaced by the window count.
+  task automatic unused_word_ecc(int r, int s);
+    int pulses_before;
+    string word;
+    word = (s == 1) ? "last count" : "high time";
+    read_enable = 0;
+    while (read_busy) step();
+    if (s == 1) begin
+      while (!(u_dut.window_last && (cycle % longint'(SWEEP)) == 0)) step();
+    end
+    pulses_before = rate_pulses;
+    upset_rate(r, s, 1);
+    run(2 * SWEEP);
+    read_enable = 1;
+    if (rate_pulses != pulses_before)
+      fail($sformatf("readout %0d: %0d corrections for a %s word that its visit overwrote unused",
+                     r, rate_pulses - pulses_before, word));
+    else
+      $display("  ok: readout %0d, unused %s word, no correction", r, word);
+  endtask
+
   // Start a conditioner local reset in cycle v + offset, with v a visit of readout r, and check
   // that the stuck readout stays stuck and masked until two sweeps after the settle time
   task automatic cond_reset_stuck(int r, int offset);
@@ -975,6 +999,20 @@ module tk_health_mon_tb;
       run(WINDOW_CYCLES);
       $display("rate words corrected %0d for %0d single flips", rate_pulses, rate_singles);
       if (rate_pulses != rate_singles) fail("corrected rate words disagree with the single flips");
+      if (errors == 0) $display("PASS %s", test_name);
+      else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+      $finish;
+      wait (1'b0);
+    end
+
+    // Run the words that a visit overwrites unused
+    if (test_name == "health_rate_unused_ecc") begin
+      $display("phase 2: corrected high times of readouts with a low cycle");
+      unused_word_ecc(100, 2);
+      unused_word_ecc(180, 2);
+      $display("phase 3: corrected last counts at the last visit of a window");
+      unused_word_ecc(140, 1);
+      unused_word_ecc(170, 1);
       if (errors == 0) $display("PASS %s", test_name);
       else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
       $finish;
