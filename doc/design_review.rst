@@ -296,3 +296,42 @@ finding is open and stands in the known issues.
      - Low
      - A unit test flips single copies of every triplet of the counts while all five stores pulse, the model's upset scopes name the counts in group 11, and a top-level case flips them around the visits that count rate words.
      - ecc_count (counts and the mismatch flag every cycle against its own model, counts wrapped), tb_upset_ecc_count (UPSET_COUNT of group 11 and all five counts against the model, see known issues)
+
+Review of the fixes
+-------------------
+
+The fixes of rows 28 to 38 were reviewed against the single-upset bar, the
+Upset protection document, the interface specification (Corrected memory
+errors, UPSET_COUNT, TMR_MISMATCH, the stuck rule of the health monitor and
+the spike encoder) and the 96 MHz timing of ``make synth``. The diffs of the
+pending-count and pair-sum triplets, the heartbeat mismatch, the weight
+correction count, the unregistered memory and port disagreements, the rate
+word count at the write-back and at the first visit after a local reset, the
+conditioner settle of the stuck rule and the time tag prefix nets were read in
+full, and so was the final RTL of tk_spike_enc, tk_neuron_out, tk_neuron_bank,
+tk_weight_port, tk_health_mon, tk_health_ro and tk_tmr_reg. In tk_neuron_l1,
+tk_neuron_l2, tk_neuron_core, tk_counters, tk_input_cond, tk_fault_watch and
+tk_top only the mismatch gathering, the synchronizers, the settle flag and
+their wiring were read. Each case was worked through the RTL cycle by cycle
+for an upset of each changed flop, for global and local resets, host weight
+writes and scrub write-backs. No fault was found in the other fixes. The
+equivalence proof of the old and the new time tag was run again with Yosys on
+the final text, with the triplet and synchronizer modules flattened in, and
+proved all 6,329 cells with every output of the module matched. Every prefix
+node keeps its own net, and ``make synth`` gives the counters unit, which holds
+the time tag, 2.76 ns of slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 39
+     - RATE_ECC_COUNT counts only the words that a visit uses, and the count word at the first visit after a local reset is left out because that visit overwrites it unused. Two other words are overwritten unused and still count: the high time of a readout with a low cycle since its last visit, which restarts at 0, and the last count at the last visit of a window, which the window count replaces. One flipped bit in either counts one correction.
+     - Low
+     - Open. Either the visit leaves out these two words as well, or every corrected word that a visit writes back counts and Corrected memory errors says so.
+     - health_rate_unused_ecc (high times of two readouts with low cycles, last counts of two readouts at a window end), see known issues
