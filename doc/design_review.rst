@@ -333,5 +333,5 @@ the time tag, 2.76 ns of slack.
    * - 39
      - RATE_ECC_COUNT counts only the words that a visit uses, and the count word at the first visit after a local reset is left out because that visit overwrites it unused. Two other words are overwritten unused and still count: the high time of a readout with a low cycle since its last visit, which restarts at 0, and the last count at the last visit of a window, which the window count replaces. One flipped bit in either counts one correction.
      - Low
-     - Open. Either the visit leaves out these two words as well, or every corrected word that a visit writes back counts and Corrected memory errors says so.
+     - Open. The monitor with both words left out passes this test and fails health_mon, which expects every corrected last count and high time to count. The specification must name the words that count: either the high time and last count count at every visit after the first ones after the global reset, or every corrected word that a visit writes back counts, the count word after a local reset included, which keeps RATE_ECC_COUNT an upset rate. The expectations of this test then follow the text.
      - health_rate_unused_ecc (high times of two readouts with low cycles, last counts of two readouts at a window end), see known issues

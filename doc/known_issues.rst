@@ -15,7 +15,7 @@ Open before release
 - ``tb_upset_count_beat`` has not been run since the flag that TMR_MISMATCH counts was made to take the disagreement of the counters heartbeat triplet, so it stays listed as failing. On the earlier RTL it read TMR_MISMATCH as 0 after eight heartbeat upsets, where the model expects 8. The unit test ``counters_beat_upset`` passes on the changed RTL and fails on the earlier one.
 - ``tb_upset_count_adjacent`` has not been run since the weight memories and host ports of the neuron layers were made to pass their disagreement to the layer without a register of their own, so it stays listed as failing. On the earlier RTL it read UPSET_COUNT of L2 as 6 after six pairs of upsets in adjacent cycles, where the model expects 12. The unit test ``neuron_out_mismatch`` passes on the changed RTL and fails on the earlier one, for upsets in one cycle and in adjacent cycles.
 - The hardening changes of the monitoring, logging and link path (the log walks, the corrected-error counts and the triplets of the rate memory writes, the link error counters and the periodic pulse, with the stuck rule) have been reviewed (design review rows 35 to 38). The changes of the neural path, spike encoder, counters and trigger are reviewed apart. In tk_trigger, tk_cfg, tk_cfg_regs, tk_top and tk_defs.vh only the changed lines and the logic around them were read for this review.
-- ``health_rate_unused_ecc`` fails (design review row 39). Corrected memory errors counts in RATE_ECC_COUNT only the rate words that a visit uses, and leaves out the count word at the first visit after a local reset because that visit overwrites it. The monitor still counts a corrected high time of a readout with a low cycle, which the visit restarts at 0, and a corrected last count at the last visit of a window, which the window count replaces. Either the monitor leaves these words out too, or the specification counts every corrected word that a visit writes back.
+- ``health_rate_unused_ecc`` fails (design review row 39). Corrected memory errors counts in RATE_ECC_COUNT only the rate words that a visit uses, and leaves out the count word at the first visit after a local reset because that visit overwrites it. The monitor still counts a corrected high time of a readout with a low cycle, which the visit restarts at 0, and a corrected last count at the last visit of a window, which the window count replaces. A copy of the monitor that leaves both words out passes this test and fails ``health_mon``, which expects them to count, so the specification must name the words that count and the test will follow it.
 - CI misses its time targets. A ``.ci/run`` of commit a55e5bd in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` ran for over 90 minutes, against the 60-minute limit on 2 cores, and its mutants had not ended then. It spent 1,873 s for the simulator builds (1,095 s of it the top-level simulator), 134 s of lint and 229 s of proofs beside the tests, and 3,084 s on the tests (188 passed). It ran while the long runs, layouts and gate-level runs used the other six cores. No 8-core run was timed on this commit. The CI of commit 70bd945 passed in 2,381 s on 8 cores against the 30-minute aim, and a ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores. The builds and tests of that 2-core run already took 4,957 s, so build options and scheduling alone cannot bring it under 60 minutes. That needs fewer simulator builds or shorter cases. The cuts made so far are a simulator without forced triplet copies, shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, lint and the proofs beside the tests, no coverage points on the constant-selected unpacking line of ``tk_cfg_active.v`` (72,510 to 49,820 points in the top-level simulator), unit simulators compiled without optimization where that lowers their build and run time together, mutant copies built without coverage with the longest proof first, the tests started in the order of their 2-core times, and the coverage exclusions written once per ``make test``. With these the 30 mutant rows took 1,466 s of wall time on 2 cores (``python3 dv/mutants/mutants.py run --ci --jobs 2``, a quarter of the limit), of which the proof of M45 took 537 s in one slot. Tried and not taken: the health monitor and coincidence unit simulators at ``-O0``, whose builds took about half the CPU time while ``health_mon`` ran 8.5 times as long and ``coinc_directed`` over 5.7 times, and mutant copies compiled file by file, which found no more C++ in the compiler cache. Not yet tried: one configuration unit simulator for all its tests instead of two full builds (the testbench would have to turn the triplet checker off at run time for ``cfg_crc_fault`` and ``cfg_stuck``). Where the 1,095 s of the top-level build go on 2 cores was not measured, because the 2-core ``.ci/run`` of this branch waited for the shared build lock of the machine until the end of the session.
 
 Design
