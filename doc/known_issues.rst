@@ -11,10 +11,9 @@ single-upset bar of the requirements.
 Open before release
 -------------------
 
-- The upset hardening was reviewed once, before the fixes of its findings (design review rows 23 to 27). The changes made after that review (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state, the neuron update datapath, the accumulators and the parameter copies) change the architecture and have had no review of their own.
-- The hardening changes of the monitoring, logging and link path (the log walks, the corrected-error counts and the triplets of the rate memory writes, the link error counters and the periodic pulse, with the stuck rule) have been reviewed (design review rows 35 to 38). The changes of the neural path, spike encoder, counters and trigger are reviewed apart. In tk_trigger, tk_cfg, tk_cfg_regs, tk_top and tk_defs.vh only the changed lines and the logic around them were read for this review.
 - ``health_rate_unused_ecc`` fails (design review row 39). Corrected memory errors counts in RATE_ECC_COUNT only the rate words that a visit uses, and leaves out the count word at the first visit after a local reset because that visit overwrites it. The monitor still counts a corrected high time of a readout with a low cycle, which the visit restarts at 0, and a corrected last count at the last visit of a window, which the window count replaces. A copy of the monitor that leaves both words out passes this test and fails ``health_mon``, which expects them to count, so the specification must name the words that count and the test will follow it.
-- CI misses its time targets. A ``.ci/run`` of commit a55e5bd in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` ran for over 90 minutes, against the 60-minute limit on 2 cores, and its mutants had not ended then. It spent 1,873 s for the simulator builds (1,095 s of it the top-level simulator), 134 s of lint and 229 s of proofs beside the tests, and 3,084 s on the tests (188 passed). It ran while the long runs, layouts and gate-level runs used the other six cores. No 8-core run was timed on this commit. The CI of commit 70bd945 passed in 2,381 s on 8 cores against the 30-minute aim, and a ``.ci/run`` of commit 1e0a05e took 46 minutes 40 seconds on 6 cores. The builds and tests of that 2-core run already took 4,957 s, so build options and scheduling alone cannot bring it under 60 minutes. That needs fewer simulator builds or shorter cases. The cuts made so far are a simulator without forced triplet copies, shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, lint and the proofs beside the tests, no coverage points on the constant-selected unpacking line of ``tk_cfg_active.v`` (72,510 to 49,820 points in the top-level simulator), unit simulators compiled without optimization where that lowers their build and run time together, mutant copies built without coverage with the longest proof first, the tests started in the order of their 2-core times, and the coverage exclusions written once per ``make test``. With these the 30 mutant rows took 1,466 s of wall time on 2 cores (``python3 dv/mutants/mutants.py run --ci --jobs 2``, a quarter of the limit), of which the proof of M45 took 537 s in one slot. Tried and not taken: the health monitor and coincidence unit simulators at ``-O0``, whose builds took about half the CPU time while ``health_mon`` ran 8.5 times as long and ``coinc_directed`` over 5.7 times, and mutant copies compiled file by file, which found no more C++ in the compiler cache. Not yet tried: one configuration unit simulator for all its tests instead of two full builds (the testbench would have to turn the triplet checker off at run time for ``cfg_crc_fault`` and ``cfg_stuck``). The top-level build has no long serial part to split. In a 2-core ``.ci/run`` of this branch (its ``make tb-build`` step, on 2 cores of the shared machine under load) it took 1,133 s, of which Verilator's own run took 144 s on one core and the C++ compile and link 978 s on both, with only the final link (about 70 s) on one core again. The unit simulators then took 772 s, and lint passed in 89 s beside the tests. That run waited over an hour for the machine's build lock before its top-level build and was stopped early in its tests at the end of the session, so no 2-core time of the whole ``.ci/run`` exists for this branch.
+- ``make gates`` last passed on commit a55e5bd, whose RTL is that of c3578d5. It was not run on the RTL of commit 95a669f, which adds the fixes of the second review of the upset protection and the time tag built one net per prefix node, because its runs of about 25 minutes on three cores did not fit beside the CI and long runs of that RTL. ``make synth``, ``make pnr`` and ``make equiv`` did run on it.
+- CI misses its 60-minute limit on 2 cores. A ``.ci/run`` of commit f648897 in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` passed in 6,027 s, about 100 minutes, while other work used the other six cores of the machine. It spent 1,868 s on the simulator builds, 102 s of lint and 226 s of proofs beside the tests, 2,826 s on the tests (188 passed), 11 s on the coverage report and 1,318 s on the mutants. Later commits add 16 tests, which bring the count to 204. A ``.ci/run`` of commit a7747c8, with 203 of them, passed in 2,947 s under ``taskset -c 0-3,7`` (5 cores), against the aim of 30 minutes on 8 cores, while the long runs used three other cores. No 8-core run was timed. The builds and tests alone take over 4,600 s on 2 cores, so build options and scheduling cannot bring the run under 60 minutes. That needs fewer simulator builds or shorter cases. The cuts made so far are a simulator without forced triplet copies, shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, lint and the proofs beside the tests, no coverage points on the constant-selected unpacking line of ``tk_cfg_active.v`` (72,510 to 49,820 points in the top-level simulator), unit simulators compiled without optimization where that lowers their build and run time together, mutant copies built without coverage with the longest proof first, the tests started in the order of their 2-core times, and the coverage exclusions written once per ``make test``. With these the 30 mutant rows took 1,466 s of wall time on 2 cores (``python3 dv/mutants/mutants.py run --ci --jobs 2``, a quarter of the limit), of which the proof of M45 took 537 s in one slot. Tried and not taken: the health monitor and coincidence unit simulators at ``-O0``, whose builds took about half the CPU time while ``health_mon`` ran 8.5 times as long and ``coinc_directed`` over 5.7 times, and mutant copies compiled file by file, which found no more C++ in the compiler cache. Not yet tried: one configuration unit simulator for all its tests instead of two full builds (the testbench would have to turn the triplet checker off at run time for ``cfg_crc_fault`` and ``cfg_stuck``). The top-level build has no long serial part to split. In the ``make tb-build`` step of a 2-core ``.ci/run`` of commit dc934f4, on 2 cores of the shared machine under load, it took 1,133 s, of which Verilator's own run took 144 s on one core and the C++ compile and link 978 s on both, with only the final link (about 70 s) on one core again.
 
 Design
 ------
@@ -27,6 +26,7 @@ Design
 Verification
 ------------
 
+- The hardening made after the first review of the upset protection (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state, the neuron update datapath, the accumulators and the parameter copies) was reviewed in two halves with the RTL open (design review rows 28 to 38), and the fixes of those findings were reviewed once more (row 39). The changed files were read in full, except tk_trigger, tk_cfg, tk_cfg_regs, tk_top and tk_defs.vh, of which only the changed lines and the logic around them were read. The review of the fixes ran unit tests of the health monitor only, and checked the neural, spike encoder and counters fixes by reading.
 - The unbounded trigger proofs run at a queue depth of 8, L from 12 to 20 and W from 1 to 5, and the bounded ones for 32 cycles at L = 20 and W = 1, which reach full occupancy (7 of 8 entries). The shipped depth of 128 and L above 20 are covered by simulation only (the trigger unit tests, ``tb_min_spacing``, ``formal_props_teamsim``) and by the checker assertions.
 - The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
@@ -52,7 +52,6 @@ Verification
 - An upset that the testbench writes through VPI reaches the logic behind a triplet copy only because it is written 2 ns after the rising edge, before the falling edge at which Verilator evaluates the copies. A VPI write into a copy at the falling edge or after it is missed in part, and nothing reports it.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
-- The specification does not say whether a corrected count word counts in RATE_ECC_COUNT at the first visit after a HEALTH local reset, which restarts the count without using the word. The RTL counts it (design review row 29).
 - ``tb_upset_ecc_count``, the only top-level case that flips the triplets of the corrected-error counts, was run in the team's simulator only. Its Verilator run, which ``make test`` makes, has not been done yet.
 
 Implementation
@@ -60,7 +59,7 @@ Implementation
 
 - The slack that ``make synth`` reports is timed before placement at ideal clocks with wires taken from the die area, which differs path by path from the estimate that synthesis builds for. The synthesis margin of ``syn/synth_margin.sdc`` covers that difference, and a unit's figure can still move by a few tenths of a nanosecond when other RTL changes.
 - tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. These counts were taken by ``make unit-sizes`` on commit fa3d561, before the hardening, and were not taken again, so it is not known whether tk_counters (34,419 then) and tk_trigger (23,726) are still under the limit. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
-- In ``make pnr`` on commit a55e5bd, tk_counters (0.190 ns) and tk_cfg (0.199 ns) end with hold slack at the fast corner under the 0.2 ns margin, though not negative, because the extracted wires take back up to about 0.1 ns of what hold repair aims at (0.3 ns).
+- In ``make pnr`` on the RTL of commit 95a669f, tk_cfg (0.199 ns) ends with hold slack at the fast corner under the 0.2 ns margin, though not negative, because the extracted wires take back up to about 0.1 ns of what hold repair aims at (0.3 ns).
 - ``make gates-tb`` runs the short case by default, which took 18 minutes 40 seconds and 7.7 GB on commit 99f34ad. The smoke case takes about an hour at gate level and was not run on this release. Each routed upset run flips 250 copies, so most copies of tk_counters and tk_cfg are not flipped in one run.
 - KLayout DRC and LVS of the merged GDS have not been run. The rule checks are the router's and the flow's final check.
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
