@@ -20,10 +20,15 @@ from .neural import TICK, NeuronLayers, encode_spikes, nn_window
 from .timetag import TimeTag
 from .watchdog import CFG as CFG_UNIT
 from .watchdog import COND as COND_UNIT
+from .watchdog import L1 as L1_UNIT
+from .watchdog import L2 as L2_UNIT
 from .watchdog import LINK as LINK_UNIT
 from .watchdog import RESET_CYCLES as RESET_SPAN
 from .watchdog import SPAN as LOCAL_SPAN
 from .watchdog import Watchdog
+
+# Fault log unit of a WEIGHT_ECC fault, by layer
+WEIGHT_UNITS = (L1_UNIT, L2_UNIT)
 
 # Cycles that a level held through a conditioner reset must have been high before it,
 # so that the filter's holdoff has run out by the time it fires again
@@ -704,14 +709,22 @@ class Model:
         for f in flushes:
             flush_held.update(k for k in range((f - 57) // TICK, f // TICK + 1) if 16 * k + 16 <= f <= 16 * k + 57)
         last_tick = self.horizon // TICK
+        lost_rows = stim.lost_rows
+        self.weight_faults = [(r.mark_slot, WEIGHT_UNITS[r.layer]) for r in lost_rows]
         for k in range(last_tick + 1):
             tick_end = k * TICK + TICK - 1
-            # A held tick keeps its overflow flag, as every other flag
+            flags = 1 if k in self.overflow_ticks else 0
+            lost = [(r.layer, r.index, r.row) for r in lost_rows if r.lost(k)]
+            if lost:
+                flags |= 1 << 1
+            if any(r.invalid(k) for r in lost_rows):
+                flags |= 1 << 2
+
+            # A held tick keeps its overflow and weight flags, as every other flag
             if held(tick_end) or self.watchdog.neural_held(k):
                 layers.clear()
-                self.nn_flags[k] = (1 if k in self.overflow_ticks else 0) | 1 << 3
+                self.nn_flags[k] = flags | 1 << 3
                 continue
-            flags = 1 if k in self.overflow_ticks else 0
 
             # A tick held by a flush keeps its other flags
             if k in flush_held:
@@ -724,7 +737,7 @@ class Model:
             if not inputs and layers.idle():
                 continue
             layers.set_config(self.cfg_at(tick_end))
-            out, l1 = layers.tick(inputs)
+            out, l1 = layers.tick(inputs, lost)
             if out:
                 self.nn_out[k] = out
             if l1:

@@ -149,19 +149,31 @@ class NeuronLayers:
         new_rc = np.where(refr, rc - 1, np.where(fire, refractory, rc))
         return new_v, new_rc, fire
 
-    def tick(self, spike_inputs):
+    def tick(self, spike_inputs, lost=()):
         cfg = self.cfg
         vector = np.zeros(N_SPK + 1, dtype=bool)
         if spike_inputs:
             vector[list(spike_inputs)] = True
         gate = vector[np.where(self.valid_source, self.sources, N_SPK)]
-        current1 = (self.w1 * gate[:, :, None]).sum(axis=1)
+
+        # Drop the uncorrectable rows from the sums
+        w1, w2 = self.w1, self.w2
+        if lost:
+            w1 = w1.copy()
+            w2 = w2.copy()
+            for layer, index, row in lost:
+                if layer:
+                    if row < N_CORES:
+                        w2[index, row] = 0
+                else:
+                    w1[index, row] = 0
+        current1 = (w1 * gate[:, :, None]).sum(axis=1)
         leak = np.array(cfg.core_leak)[:, None]
         threshold = np.array(cfg.core_threshold)[:, None]
         reset = np.array(cfg.core_reset)[:, None]
         refractory = np.array(cfg.core_refractory)[:, None]
         self.v1, self.rc1, fire1 = self.update(self.v1, self.rc1, current1, leak, threshold, reset, refractory)
-        current2 = (self.w2 * fire1[None, :, :]).sum(axis=(1, 2))
+        current2 = (w2 * fire1[None, :, :]).sum(axis=(1, 2))
         self.v2, self.rc2, fire2 = self.update(
             self.v2, self.rc2, current2, cfg.l2_leak, cfg.l2_threshold, cfg.l2_reset, cfg.l2_refractory
         )
@@ -175,6 +187,72 @@ class NeuronLayers:
             if flat[i]:
                 l1 |= 1 << i
         return out, l1
+
+
+# Cycles from a row's read slot to its decoded row, and the update cycle of each layer in its tick
+DECODE_DELAY = 2
+UPDATE_OFFSET = (37, 57)
+
+# A flip or a marking this close to a read or an update has no specified outcome
+SLOT_MARGIN = 3
+
+
+def row_slot(layer, row, tick):
+    """Cycle in which a weight row is read for a tick (layer-1 row j at phase j div 4, layer-2 row r at phase 4 + r)."""
+    if layer:
+        return TICK * (tick + 2) + 4 + row
+    return TICK * (tick + 1) + (row >> 2)
+
+
+def write_slot(layer, row, request):
+    """First slot of a row at least two cycles after the access of its write command."""
+    phase = (4 + row) % TICK if layer else row >> 2
+    cycle = request + 2
+    return cycle + (phase - cycle) % TICK
+
+
+class LostRow:
+    """A weight row made uncorrectable by two flips between two of its reads.
+
+    The first read after the flips marks the row. That tick and every later one that
+    reads it before the host rewrites it gets nothing from the row and carries
+    WEIGHT_UNCORR. The core or output neuron is invalid from the decoded read to the
+    rewrite, and a tick carries CORE_INVALID when its layer updates inside that span.
+    """
+
+    def __init__(self, layer, index, row, flips):
+        self.layer = layer
+        self.index = index
+        self.row = row
+        self.flips = sorted(flips)
+        self.rewrite = None
+        tick = (self.flips[0] - TICK * 3) // TICK
+        while row_slot(layer, row, tick) < self.flips[-1]:
+            tick += 1
+        self.first_tick = tick
+        self.mark_slot = row_slot(layer, row, tick)
+        before = row_slot(layer, row, tick - 1)
+        if self.flips[0] - before < SLOT_MARGIN or self.mark_slot - self.flips[-1] < SLOT_MARGIN:
+            raise ValueError("weight row flips at %s too close to the reads at %d and %d" % (self.flips, before, self.mark_slot))
+        self.mark = self.mark_slot + DECODE_DELAY
+        update = TICK * (self.mark // TICK) + UPDATE_OFFSET[layer] % TICK
+        for cycle in (update - TICK, update, update + TICK):
+            if abs(cycle - self.mark) < SLOT_MARGIN:
+                raise ValueError("weight row marked at %d, too close to the update at %d" % (self.mark, cycle))
+
+    def rewritten(self, request):
+        self.rewrite = write_slot(self.layer, self.row, request)
+
+    def lost(self, tick):
+        """The row gives nothing to the sums of a tick and flags WEIGHT_UNCORR."""
+        if tick < self.first_tick:
+            return False
+        return self.rewrite is None or row_slot(self.layer, self.row, tick) < self.rewrite
+
+    def invalid(self, tick):
+        """The row's core or output neuron is invalid at the layer's update of a tick."""
+        update = TICK * tick + UPDATE_OFFSET[self.layer]
+        return self.mark <= update and (self.rewrite is None or update < self.rewrite)
 
 
 def nn_window(t0, window):

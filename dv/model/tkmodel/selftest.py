@@ -9,7 +9,7 @@ from . import config as C
 from .crc import crc8, crc32_bytes, crc32_words, words_to_bytes
 from .frontend import COUNT_WORD, HIGH_WORD, LAST_WORD, HealthMonitor, ecc_count_at
 from .model import Model
-from .neural import NeuronLayers, decode_row, encode_row
+from .neural import LostRow, NeuronLayers, WeightMemory, decode_row, encode_row, row_slot
 from .stim import Stim
 
 failures = []
@@ -196,12 +196,42 @@ def test_health():
     check("stuck cleared by a plain low", changes, [(1285, 1), (2053, 0), (3077, 1)])
 
 
+def test_lost_rows():
+    print("Uncorrectable weight rows")
+    check("layer-1 slot, word 10", row_slot(0, 40, 100), 1626)
+    check("layer-2 slot, row 12", row_slot(1, 12, 100), 1648)
+    lost = LostRow(0, 3, 40, [1620, 1622])
+    check("first lost tick", lost.first_tick, 100)
+    check("marked after decode", lost.mark, 1628)
+    check("tick before not lost", (lost.lost(99), lost.invalid(99)), (False, False))
+    check("first tick lost and invalid", (lost.lost(100), lost.invalid(100)), (True, True))
+    lost.rewritten(2000)
+    check("rewrite slot", lost.rewrite, 2010)
+    check("last tick before rewrite", (lost.lost(123), lost.invalid(123)), (True, True))
+    check("first tick after rewrite", (lost.lost(124), lost.invalid(124)), (False, False))
+    try:
+        LostRow(0, 3, 40, [1625, 1627])
+        check("flip at a read refused", False, True)
+    except ValueError:
+        check("flip at a read refused", True, True)
+
+    # A lost row gives nothing to the sum
+    weights = WeightMemory()
+    weights.write(0, 0, 0, encode_row(5, [10] + [0] * 7))
+    layers = NeuronLayers(weights, C.Config().view())
+    layers.tick({5}, [(0, 0, 0)])
+    check("lost row, membrane", int(layers.v1[0, 0]), 0)
+    layers.tick({5})
+    check("row back, membrane", int(layers.v1[0, 0]), 10)
+
+
 def main():
     test_crc()
     test_neuron()
     test_encoder()
     test_delays()
     test_health()
+    test_lost_rows()
     if failures:
         print("FAIL model_selftest: %d checks failed" % len(failures))
         return 1

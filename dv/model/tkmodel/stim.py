@@ -3,7 +3,7 @@
 from . import config as C
 from .config import Config
 from .links import LinkDriver
-from .neural import WeightMemory
+from .neural import LostRow, WeightMemory
 
 RESET_CYCLES = 8
 SWEEP = 256
@@ -52,6 +52,7 @@ class Stim:
         self.heartbeats = []
         self.stucks = []
         self.snaps = []
+        self.lost_rows = []
 
     # Setup phase
     def wr(self, addr, data):
@@ -236,6 +237,32 @@ class Stim:
 
     def upset_when(self, cycle, signal, pattern, seed, wait):
         self._at(cycle, "upset_when %s %s %d %d" % (signal, pattern, seed, wait))
+
+    def lose_row(self, layer, index, row, flips):
+        """Two flips of one stored weight row between two of its reads, made by the case's upset lines."""
+        if any(r.layer == layer and r.index == index and r.row == row and r.rewrite is None for r in self.lost_rows):
+            raise ValueError("weight row %d %d %d lost twice before a rewrite" % (layer, index, row))
+        lost = LostRow(layer, index, row, flips)
+        self.lost_rows.append(lost)
+        return lost
+
+    def timed_weight_row(self, cycle, layer, index, row, spacing=4):
+        """Host rewrite of a stored row with its own data; the neural path must be held."""
+        if not self.nn_hold_at_end() and self.active.view().neural_run:
+            raise ValueError("weight row written at %d with the neural path running" % cycle)
+        table = self.weights.l2 if layer else self.weights.l1
+        data = table.get((index, row), 0)
+        self.timed_wr(cycle, C.NN_WADDR, row | index << 6 | layer << 10)
+        self.timed_wr(cycle + spacing, C.NN_WDATA_LO, data & 0xFFFFFFFF)
+        self.timed_wr(cycle + 2 * spacing, C.NN_WDATA_HI, data >> 32 & 0xFFFFFF)
+        request = cycle + 3 * spacing
+        self.timed_wr(request, C.NN_WCMD, 1)
+        for lost in self.lost_rows:
+            if (lost.layer, lost.index, lost.row) == (layer, index, row) and lost.rewrite is None:
+                if lost.flips[-1] >= request:
+                    raise ValueError("weight row rewritten before its flips")
+                lost.rewritten(request)
+        return request
 
     def apb_bound(self, cycle, limit):
         self._at(cycle, "apb_bound %d" % limit)
