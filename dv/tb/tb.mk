@@ -200,8 +200,9 @@ $(addprefix test-tb_,$(TB_STATE_UPSET_CASES)): test-tb_%: $(BUILD)/model/%.stim
 
 .PHONY: $(addprefix test-tb_,$(TB_STATE_UPSET_CASES))
 
-# Single upsets of the plain registers behind the weight write-back, the host read-back and the message queue
-TB_PLAIN_UPSET_CASES := upset_weight_writeback upset_queue_ecc
+# Single upsets of the plain registers behind the weight write-back, the host read-back and the message queue,
+# and double flips that make a weight row uncorrectable
+TB_PLAIN_UPSET_CASES := upset_weight_writeback upset_queue_ecc weights_uncorr_veto weights_uncorr_accept
 
 TESTS += $(addprefix tb_,$(TB_PLAIN_UPSET_CASES))
 PREBUILD += $(addprefix $(BUILD)/model/,$(addsuffix .stim,$(TB_PLAIN_UPSET_CASES)))

@@ -1,0 +1,216 @@
+# Uncorrectable weight rows under both degradation policies
+
+from tkmodel import casekit
+from tkmodel import config as C
+from tkmodel import upsetcount as U
+from tkmodel import weights
+from tkmodel.neural import TICK, encode_row, nn_window, row_slot
+
+# The setup bound allows 144 cycles for each weight row, which takes at most 36
+ROW_SLACK = 96
+ACCESS_BOUND = 64
+
+IRQ_EN = 0x100
+NN_HOLD = 0x2
+NN_RDATA_LO = C.NN_WADDR + 0x10
+NN_WSTATUS = C.NN_WADDR + 0x18
+
+# POLICY bits of WEIGHT_UNCORR and CORE_INVALID, beside the reset value
+POLICY_RESET = 0x02
+POLICY_WEIGHT = 1 << (C.WEIGHT_UNCORR - 8) | 1 << (C.CORE_INVALID - 8)
+
+# A short accept deadtime, so that the two events around the first lost tick are
+# both decided
+DEADTIME = 8
+
+# Stored width of a weight macro word. Bit 63 is written but never read.
+MACRO_WIDTH = 64
+MACRO_UNREAD_BIT = 63
+
+# Core and tower of the events around the first lost tick. The layer-1 row is an
+# extra row of that core in macro word 10, so that it is marked well after the
+# update of the tick before. The layer-2 row is the core's row of output neuron 0.
+CORE = 12
+L1_ROW = 40
+L1_SOURCE_ROW = 2
+L2_NEURON = 0
+
+# Quiet cycles around the hold, so that no spike meets its edges
+QUIET = 600
+SPACING = 300
+
+
+def _named_bit(seed, width):
+    """Bit that an upset of a single word flips, by the testbench's own generator."""
+    mask = (1 << 64) - 1
+    state = (seed * 2654435761 + 977) & mask
+    draws = []
+    for _ in range(3):
+        state = (state * 6364136223846793005 + 1442695040888963407) & mask
+        draws.append(state >> 33)
+    return draws[2] % width
+
+
+def _two_seeds(seed):
+    """Two seeds that flip different stored and read bits of one macro word."""
+    bits = []
+    seeds = []
+    while len(seeds) < 2:
+        bit = _named_bit(seed, MACRO_WIDTH)
+        if bit != MACRO_UNREAD_BIT and bit not in bits:
+            bits.append(bit)
+            seeds.append(seed)
+        seed += 1
+    return seeds
+
+
+def _macro(layer, index, row):
+    if layer:
+        bank = "tb.dut.u_neuron_l2.g_out[%d].u_out.u_bank" % index
+        word = row
+    else:
+        bank = "tb.dut.u_neuron_l1.g_core[%d].u_core.g_bank[%d].u_bank" % (index, row & 3)
+        word = row >> 2
+    return "%s.u_ram.g_macro.g_slice[0].g_64.u_macro@%d" % (bank, word)
+
+
+def _rows():
+    """The committed weight set, with one extra layer-1 row in a late read slot."""
+    rows, threshold = weights.read()
+    source = [data for layer, index, row, data in rows if (layer, index, row) == (0, CORE, L1_SOURCE_ROW)][0]
+    rows.append((0, CORE, L1_ROW, encode_row(source & 0xFF, [31] * C.N_NPC)))
+    return rows, threshold
+
+
+def _start(stim, policy):
+    stim.wr(C.CTRL, IRQ_EN)
+    rows, threshold = _rows()
+    stim.load_weights(rows)
+    fields = casekit.core_thresholds(threshold)
+    fields += [(C.POLICY, 0, 7, policy), (C.MODE_CFG + 4, 16, 16, DEADTIME)]
+    origin = casekit.setup(stim, fields=fields, margin=-ROW_SLACK * stim.weight_rows)
+    stim.apb_bound(origin, ACCESS_BOUND)
+    return origin, casekit.generator(stim)
+
+
+def _read_row(stim, cycle, layer, index, row, status, data=None):
+    stim.timed_wr(cycle, C.NN_WADDR, row | index << 6 | layer << 10)
+    stim.timed_wr(cycle + 4, C.NN_WCMD, 2)
+    if data is not None:
+        stim.timed_rd(cycle + 8, NN_RDATA_LO, data & 0xFFFFFFFF)
+        stim.timed_rd(cycle + 12, NN_RDATA_LO + 4, data >> 32 & 0xFFFFFF)
+    stim.timed_rd(cycle + 16, NN_WSTATUS, status, 3)
+
+
+def _events(gen, start, count):
+    """Gammas on the core's tower with a charged particle elsewhere every third; returns the next free cycle."""
+    cycle = start
+    for i in range(count):
+        if i % 3 == 2:
+            gen.charged(int(gen.rng.integers(0, C.N_TOWERS)), cycle)
+        else:
+            gen.gamma(CORE, cycle)
+        cycle += SPACING + int(gen.rng.integers(0, 60))
+    return cycle
+
+
+def _episode(stim, gen, start, layer, index, row, seed, lost_before):
+    """Clean events, two flips of one row between reads, flagged events, then the row
+    rewritten under NN_HOLD and clean events again. Returns the last cycle used."""
+    cycle = _events(gen, start, 6)
+
+    # Two gammas on towers 4 and 12 whose windows end just before and start just
+    # after the first tick that reads the row with both flips
+    tick = (cycle + 300) // TICK + 1
+    before = TICK * tick - 20
+    gen.gamma(CORE - 8, before, energy=150.0)
+    gen.gamma(CORE, before + TICK, energy=150.0)
+
+    # Flip two bits of the stored row between its reads for ticks tick - 1 and tick
+    read = row_slot(layer, row, tick - 1)
+    flips = [read + 5, read + 7]
+    for cycle_flip, flip_seed in zip(flips, _two_seeds(seed)):
+        stim.upset_at(cycle_flip, _macro(layer, index, row), flip_seed)
+    lost = stim.lose_row(layer, index, row, flips)
+    if lost.first_tick != tick:
+        raise SystemExit("weights_uncorr: row lost from tick %d, %d planned" % (lost.first_tick, tick))
+    stim.note("row %d %d %d flipped at %s, lost from tick %d" % (layer, index, row, flips, tick))
+
+    # Flagged events, then the row read back as uncorrectable with its core invalid
+    cycle = _events(gen, before + SPACING, 9)
+    invalid = 1 << (16 * layer + index)
+    stim.timed_rd(cycle, C.NN_INVALID, invalid)
+    stim.timed_rd(cycle + 16, C.NN_ECC_COUNT, (lost_before + 1) << 16)
+    _read_row(stim, cycle + 32, layer, index, row, 2)
+
+    # Hold the path, rewrite the row and release
+    hold = cycle + QUIET
+    stim.timed_wr(hold, C.CTRL, IRQ_EN | NN_HOLD)
+    request = stim.timed_weight_row(hold + 64, layer, index, row)
+    stim.timed_rd(request + 96, C.NN_INVALID, 0)
+    stim.timed_rd(request + 112, C.NN_ECC_COUNT, (lost_before + 1) << 16)
+    release = request + 256
+    stim.timed_wr(release, C.CTRL, IRQ_EN)
+    table = stim.weights.l2 if layer else stim.weights.l1
+    _read_row(stim, release + 64, layer, index, row, 0, table[(index, row)])
+
+    return _events(gen, release + QUIET, 6)
+
+
+def _check(stim):
+    """Events on both sides of each first lost tick, and the events whose neural vector
+    the lost rows change, by the model run without them."""
+    lost = stim.lost_rows
+    with_rows = casekit.predict(stim)
+    for row in lost:
+        ticks = [list(nn_window(ev.t0, ev.window)) for ev in with_rows.events]
+        if not any(t[-1] == row.first_tick - 1 for t in ticks) or not any(t[0] == row.first_tick for t in ticks):
+            raise SystemExit("weights_uncorr: no events on both sides of tick %d" % row.first_tick)
+    stim.lost_rows = []
+    without = casekit.predict(stim)
+    stim.lost_rows = lost
+    before = {ev.t0: ev.neural for ev in without.events}
+    return sum(1 for ev in with_rows.events if before.get(ev.t0) != ev.neural)
+
+
+def _weights_uncorr(stim, policy):
+    origin, gen = _start(stim, policy)
+    cycle = _episode(stim, gen, origin + 200, 0, CORE, L1_ROW, 6100, 0)
+    last = _episode(stim, gen, cycle + SPACING, 1, L2_NEURON, CORE, 6200, 1)
+
+    changed = _check(stim)
+    if not changed:
+        raise SystemExit("weights_uncorr: the lost rows change no neural vector")
+    stim.note("%d events with a neural vector changed by the lost rows" % changed)
+
+    stim.extra_exp += ["reg %04X %X FFFFFFFF" % (C.NN_ECC_COUNT, 2 << 16)]
+    stim.extra_exp += ["reg %04X 0 FFFFFFFF" % C.NN_INVALID]
+    stim.extra_exp += U.UpsetLedger().lines()
+
+    def post(model):
+        stim.extra_exp += model.watchdog.lines(model)
+
+    stim.post = post
+    casekit.finish(stim, last)
+
+
+def weights_uncorr_veto(stim):
+    """A layer-1 and then a layer-2 row made uncorrectable, with POLICY vetoing WEIGHT_UNCORR and CORE_INVALID."""
+    _weights_uncorr(stim, POLICY_RESET | POLICY_WEIGHT)
+
+
+weights_uncorr_veto.seed = 301
+
+
+def weights_uncorr_accept(stim):
+    """The same rows with the reset POLICY, so flagged events are accepted with both flags."""
+    _weights_uncorr(stim, POLICY_RESET)
+
+
+weights_uncorr_accept.seed = 302
+
+
+CASES = {
+    "weights_uncorr_veto": weights_uncorr_veto,
+    "weights_uncorr_accept": weights_uncorr_accept,
+}
