@@ -29,15 +29,25 @@ MACRO_UNREAD_BIT = 63
 
 # Core and tower of the events around the first lost tick. The layer-1 row is an
 # extra row of that core in macro word 10, so that it is marked well after the
-# update of the tick before. The layer-2 row is the core's row of output neuron 0.
+# update of the tick before. It drives a neuron that the weight set leaves unused
+# from the tower's low calorimeter flag, and that neuron alone drives a spare
+# output neuron. The layer-2 row is the core's row of output neuron 0.
 CORE = 12
 L1_ROW = 40
-L1_SOURCE_ROW = 2
+L1_SOURCE_ROW = 8
+SPARE_NEURON = 3
+SPARE_OUTPUT = 5
 L2_NEURON = 0
+
+# One layer-1 spike of weight 31 fires an output neuron
+L2_THRESHOLD = 31
 
 # Quiet cycles around the hold, so that no spike meets its edges
 QUIET = 600
 SPACING = 300
+
+# Cycles from the hold or the rewrite to a gamma whose ticks are all held
+HELD_EVENT = 300
 
 
 def _named_bit(seed, width):
@@ -75,10 +85,12 @@ def _macro(layer, index, row):
 
 
 def _rows():
-    """The committed weight set, with one extra layer-1 row in a late read slot."""
+    """The committed weight set, with an extra layer-1 row in a late read slot and the layer-2 row it feeds."""
     rows, threshold = weights.read()
     source = [data for layer, index, row, data in rows if (layer, index, row) == (0, CORE, L1_SOURCE_ROW)][0]
-    rows.append((0, CORE, L1_ROW, encode_row(source & 0xFF, [31] * C.N_NPC)))
+    weights_l1 = [31 if i == SPARE_NEURON else 0 for i in range(C.N_NPC)]
+    rows.append((0, CORE, L1_ROW, encode_row(source & 0xFF, weights_l1)))
+    rows.append((1, SPARE_OUTPUT, CORE, encode_row(0, weights_l1)))
     return rows, threshold
 
 
@@ -87,7 +99,7 @@ def _start(stim, policy):
     rows, threshold = _rows()
     stim.load_weights(rows)
     fields = casekit.core_thresholds(threshold)
-    fields += [(C.POLICY, 0, 7, policy), (C.MODE_CFG + 4, 16, 16, DEADTIME)]
+    fields += [(C.POLICY, 0, 7, policy), (C.MODE_CFG + 4, 16, 16, DEADTIME), (C.L2_CFG0, 0, 16, L2_THRESHOLD)]
     origin = casekit.setup(stim, fields=fields, margin=-ROW_SLACK * stim.weight_rows)
     stim.apb_bound(origin, ACCESS_BOUND)
     return origin, casekit.generator(stim)
@@ -137,19 +149,22 @@ def _episode(stim, gen, start, layer, index, row, seed, lost_before):
     stim.note("row %d %d %d flipped at %s, lost from tick %d" % (layer, index, row, flips, tick))
 
     # Flagged events, then the row read back as uncorrectable with its core invalid
-    cycle = _events(gen, before + SPACING, 9)
+    cycle = _events(gen, before + SPACING, 12)
     invalid = 1 << (16 * layer + index)
     stim.timed_rd(cycle, C.NN_INVALID, invalid)
     stim.timed_rd(cycle + 16, C.NN_ECC_COUNT, (lost_before + 1) << 16)
     _read_row(stim, cycle + 32, layer, index, row, 2)
 
-    # Hold the path, rewrite the row and release
+    # Hold the path, rewrite the row and release, with a gamma in the held ticks
+    # before the rewrite and one after it
     hold = cycle + QUIET
     stim.timed_wr(hold, C.CTRL, IRQ_EN | NN_HOLD)
-    request = stim.timed_weight_row(hold + 64, layer, index, row)
+    gen.gamma(CORE, hold + HELD_EVENT)
+    request = stim.timed_weight_row(hold + 2 * HELD_EVENT, layer, index, row)
     stim.timed_rd(request + 96, C.NN_INVALID, 0)
     stim.timed_rd(request + 112, C.NN_ECC_COUNT, (lost_before + 1) << 16)
-    release = request + 256
+    gen.gamma(CORE, request + HELD_EVENT)
+    release = request + 2 * HELD_EVENT
     stim.timed_wr(release, C.CTRL, IRQ_EN)
     table = stim.weights.l2 if layer else stim.weights.l1
     _read_row(stim, release + 64, layer, index, row, 0, table[(index, row)])
@@ -158,19 +173,24 @@ def _episode(stim, gen, start, layer, index, row, seed, lost_before):
 
 
 def _check(stim):
-    """Events on both sides of each first lost tick, and the events whose neural vector
-    the lost rows change, by the model run without them."""
+    """Events on both sides of each first lost tick, and for each lost row the events
+    whose neural vector it changes, by the model run without that row."""
     lost = stim.lost_rows
     with_rows = casekit.predict(stim)
+    neural = {ev.t0: ev.neural for ev in with_rows.events}
+    changed = []
     for row in lost:
-        ticks = [list(nn_window(ev.t0, ev.window)) for ev in with_rows.events]
-        if not any(t[-1] == row.first_tick - 1 for t in ticks) or not any(t[0] == row.first_tick for t in ticks):
+        ticks = {ev.t0: list(nn_window(ev.t0, ev.window)) for ev in with_rows.events}
+        after = [t0 for t0, t in ticks.items() if t[0] == row.first_tick]
+        if not any(t[-1] == row.first_tick - 1 for t in ticks.values()) or not after:
             raise SystemExit("weights_uncorr: no events on both sides of tick %d" % row.first_tick)
-    stim.lost_rows = []
-    without = casekit.predict(stim)
+        stim.lost_rows = [other for other in lost if other is not row]
+        without = casekit.predict(stim)
+        changed.append(sum(1 for ev in without.events if neural.get(ev.t0) != ev.neural))
+        if all(neural[ev.t0] == ev.neural for ev in without.events if ev.t0 in after):
+            raise SystemExit("weights_uncorr: the event at tick %d does not depend on its row" % row.first_tick)
     stim.lost_rows = lost
-    before = {ev.t0: ev.neural for ev in without.events}
-    return sum(1 for ev in with_rows.events if before.get(ev.t0) != ev.neural)
+    return changed
 
 
 def _weights_uncorr(stim, policy):
@@ -179,9 +199,9 @@ def _weights_uncorr(stim, policy):
     last = _episode(stim, gen, cycle + SPACING, 1, L2_NEURON, CORE, 6200, 1)
 
     changed = _check(stim)
-    if not changed:
-        raise SystemExit("weights_uncorr: the lost rows change no neural vector")
-    stim.note("%d events with a neural vector changed by the lost rows" % changed)
+    if not all(changed):
+        raise SystemExit("weights_uncorr: a lost row changes no neural vector (%s)" % changed)
+    stim.note("events with a neural vector changed by each lost row: %s" % changed)
 
     stim.extra_exp += ["reg %04X %X FFFFFFFF" % (C.NN_ECC_COUNT, 2 << 16)]
     stim.extra_exp += ["reg %04X 0 FFFFFFFF" % C.NN_INVALID]
