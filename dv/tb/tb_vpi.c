@@ -101,6 +101,27 @@ static int in_control_scope(const char *scope) {
   return 0;
 }
 
+/* End the run when a table of the design walk is full. Exit at once rather
+   than through vpiFinish, which some simulators end with a zero status after
+   the caller has gone on with a cut table. */
+static void walk_overflow(const char *table, int limit, const char *scope) {
+  char name[NAME_LEN] = "tb";
+  s_vpi_vlog_info info;
+  int i;
+
+  if (vpi_get_vlog_info(&info)) {
+    for (i = 0; i < info.argc; i++) {
+      if (info.argv[i] && strncmp(info.argv[i], "+name=", 6) == 0) {
+        snprintf(name, sizeof name, "%s", info.argv[i] + 6);
+      }
+    }
+  }
+  vpi_printf("FAIL %s: upset scan: more than %d %s, the walk stopped at %s\n", name, limit,
+             table, scope);
+  fflush(stdout);
+  exit(1);
+}
+
 /* Add the plain registers and arrays of one scope */
 static void add_plain_targets(const char *scope, const char *definition, vpiHandle vars[VAR_COUNT]) {
   int v;
@@ -109,9 +130,11 @@ static void add_plain_targets(const char *scope, const char *definition, vpiHand
     struct target *t;
     vpiHandle word;
 
-    if (!vars[v] || !definition || strcmp(definition, plain_modules[v]) != 0 ||
-        target_count >= MAX_TARGETS) {
+    if (!vars[v] || !definition || strcmp(definition, plain_modules[v]) != 0) {
       continue;
+    }
+    if (target_count >= MAX_TARGETS) {
+      walk_overflow("upset targets", MAX_TARGETS, scope);
     }
     t = &targets[target_count];
     memset(t, 0, sizeof *t);
@@ -160,7 +183,7 @@ static void add_target(vpiHandle handle, const char *scope, const char *definiti
     return;
   }
   if (target_count >= MAX_TARGETS) {
-    return;
+    walk_overflow("upset targets", MAX_TARGETS, scope);
   }
   t = &targets[target_count];
   memset(t, 0, sizeof *t);
@@ -198,9 +221,11 @@ static void add_target(vpiHandle handle, const char *scope, const char *definiti
   target_count++;
 }
 
-/* Remember a scope name, and return 1 if it was seen before */
+/* Remember a scope name, and return 1 if it was seen before. One slot always
+   stays empty, so that a probe for a new name ends. */
 #define SEEN_SLOTS (1 << 17)
 static char **seen;
+static int seen_count;
 
 static int seen_before(const char *name) {
   unsigned long hash = 5381;
@@ -220,7 +245,11 @@ static int seen_before(const char *name) {
     }
     slot = (slot + 1) & (SEEN_SLOTS - 1);
   }
+  if (seen_count >= SEEN_SLOTS - 1) {
+    walk_overflow("scopes", SEEN_SLOTS - 1, name);
+  }
   seen[slot] = strdup(name);
+  seen_count++;
   return 0;
 }
 
@@ -255,7 +284,8 @@ static void walk(vpiHandle scope, const char *parent) {
   snprintf(copy, sizeof copy, "%s", name);
 
   /* Bound checkers and the standard cells of a gate netlist hold no copies of
-     their own. Skipping the cells also keeps a netlist's scopes within the table. */
+     their own. Skipping the cells also keeps a netlist's scopes within the table,
+     which ends the run when it overflows. */
   definition = vpi_get_str(vpiDefName, scope);
   length = definition ? strlen(definition) : 0;
   if (length > 4 && strcmp(definition + length - 4, "_chk") == 0) {
