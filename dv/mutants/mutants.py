@@ -114,17 +114,17 @@ def spread(entries, count, per_unit=2):
     taken = []
     per = {}
     for entry in entries:
+        if len(taken) >= count:
+            return taken
         unit = entry.split("\t")[0]
         if per.get(unit, 0) < per_unit:
             taken.append(entry)
             per[unit] = per.get(unit, 0) + 1
-        if len(taken) == count:
-            return taken
     for entry in entries:
+        if len(taken) >= count:
+            break
         if entry not in taken:
             taken.append(entry)
-        if len(taken) == count:
-            break
     return taken
 
 
@@ -183,10 +183,19 @@ def draw(args):
             index, _ = locate(row, read_lines(row["file"]))
             if index is not None:
                 taken.add((row["file"], index + 1))
-    count = args.count if args.count else TABLE_SIZE - live
-    if count <= 0:
-        print("mutants: the table holds %d rows, so there is nothing to draw" % live)
+    if args.count is None:
+        count = TABLE_SIZE - live
+        if count <= 0:
+            print("mutants: the table holds %d rows, so there is nothing to draw" % live)
+            return 0
+    elif args.count < 0:
+        print("mutants: --count %d is negative" % args.count)
+        return 1
+    elif args.count == 0:
+        print("mutants: --count 0, so there is nothing to draw")
         return 0
+    else:
+        count = args.count
 
     pools = {"control": [], "data": []}
     for unit, prefixes, tests in units:
@@ -194,12 +203,21 @@ def draw(args):
             for file_path, number, kind, text in candidate_lines(path):
                 if (file_path, number) not in taken:
                     pools[kind].append("%s\t%s\t%d\t%s" % (unit, file_path, number, tests[0]))
-    half = count // 2
+    # Split an odd count with the extra row on the data side
     if args.kind:
-        picked = spread(shuf(pools[args.kind], args.seed), count)
+        wanted = {args.kind: count}
     else:
-        picked = (spread(shuf(pools["control"], args.seed), half) +
-                  spread(shuf(pools["data"], args.seed), count - half))
+        wanted = {"control": count // 2, "data": count - count // 2}
+    picked = []
+    for kind, number in wanted.items():
+        drawn = spread(shuf(pools[kind], args.seed), number)
+        if len(drawn) != number:
+            print("mutants: %d rows of %s logic wanted, but only %d candidate lines are free, "
+                  "so nothing is drawn" % (number, kind, len(drawn)))
+            return 1
+        picked += drawn
+    print("mutants: drawing %s" % ", ".join("%d %s" % (number, kind)
+                                            for kind, number in wanted.items()))
 
     # Number new rows after every id used so far, so no id is reused
     next_id = max(row_ids(), default=0) + 1 if os.path.exists(TABLE) else 1
@@ -493,7 +511,7 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
-    draw_parser.add_argument("--count", type=int, default=0,
+    draw_parser.add_argument("--count", type=int, default=None,
                              help="rows to draw; by default as many as bring the table to 30")
     draw_parser.add_argument("--seed", default="tiaki-trg")
     draw_parser.add_argument("--add", action="store_true")
