@@ -362,14 +362,26 @@ in flight (see below).
 The output of tick k is available to the decision at cycle 16k + 60. The first
 output after reset is that of tick 0, at cycle 60.
 
-A neural tick is held when its input tick was held or when the path is held,
-or the unit is in local reset or settling, while the unit computes it: cycles
-16k + 18 to 16k + 37 for layer 1 and 16k + 38 to 16k + 57 for layer 2. In the
-encoder, a tick is held when the path is held, or the encoder is in local reset
-or settling, in any cycle of the tick, and in every such cycle the pending
-counts are cleared and hits are ignored. A held tick gives zero spikes and
-clears the membranes and refractory counts at its update. Its other flags are
-set as for any tick.
+The neural path is held in cycle c when CTRL.NN_HOLD is set in c or the
+active mode's NEURAL_RUN bit is clear in c. A CTRL write whose access cycle is
+a changes NN_HOLD from cycle a + 1. Tick k is held when, in any one cycle of
+the span of a unit, the path is held or that unit is in local reset or
+settling:
+
+==========  ==========================
+Unit        Cycles that hold tick k
+==========  ==========================
+Encoder     16k to 16k + 15
+Layer 1     16k + 18 to 16k + 37
+Layer 2     16k + 38 to 16k + 57
+==========  ==========================
+
+One held cycle anywhere in these spans is enough to hold the tick. A hold in
+cycles 16k + 16 and 16k + 17 alone does not hold tick k, because they fall in
+the spans of ticks k + 1 and k - 1. In every cycle in which the encoder is
+held, its pending counts are cleared and hits are ignored. A held tick gives
+zero spikes and clears the membranes and refractory counts at its update. Its
+other flags are set as for any tick.
 
 A commit flush at cycle f clears every membrane and refractory count, and holds
 every tick whose input was complete before f and whose update is not before f.
@@ -409,6 +421,13 @@ Layer-1 rows are 0 to 63. Layer-2 rows are 0 to N_CORES - 1. After reset every
 row is written as zero during cycles 1 to 20, so all weights read zero until
 the host writes them.
 
+Each row has one slot in every tick, in which its memory either reads it for
+the computation or writes it. The slot of layer-1 row j is at tick phase
+j div 4, and that of layer-2 row r at phase (4 + r) mod 16. For tick k,
+layer-1 row j is read in cycle 16(k + 1) + j div 4, and layer-2 row r in cycle
+16(k + 2) + 4 + r. A host write or a write-back takes the place of the read in
+its slot, and the tick read in that slot computes with the row as written.
+
 A single-bit error in a stored row is corrected as it is read, so the
 computation is unaffected, and the corrected row is written back in its slot of
 the next tick. Each weight memory writes back at most one corrected row per
@@ -416,10 +435,37 @@ tick. Another corrected row of the same memory is corrected again when it is
 read and written back in a later tick. A correction is counted when its
 write-back is done.
 
-A double-bit error makes the row uncorrectable. A row marked uncorrectable
-contributes nothing and is not written back until the host rewrites it. Each
-newly marked row is counted once and raises one WEIGHT_ECC fault, and rows
-newly marked in the same cycle share one fault.
+A double-bit error makes the row uncorrectable. Every read that finds it so
+leaves the row out of the sums of its tick, and the row is never written back.
+The first such read, in cycle n, marks the row. The mark makes its core (or
+output neuron) invalid from cycle n + 4 to cycle w - 1, where w is the cycle
+in which the host writes the row. Each newly marked row is counted once. The
+marking read raises WEIGHT_ECC of its layer in cycle n + 5, so with the fault
+log free the entry is written in cycle n + 6. Rows of one layer newly marked
+in the same cycle raise one fault between them, and WEIGHT_ECC faults raised
+in one cycle with faults of the other layer or of other sources are logged in
+the order given under Watchdog and faults.
+
+Let k be the tick of the marking read, t the first tick whose read of the row
+is in cycle w or later, and p the position of the row in the schedule (j div 4
+for layer-1 row j, r for layer-2 row r). The row then affects the output of
+each tick as follows:
+
+===========  ===============  =============  =============
+Ticks        Row in the sums  WEIGHT_UNCORR  CORE_INVALID
+===========  ===============  =============  =============
+k - 1        As stored        Clear          Set if p <= 1
+k to t - 1   Left out         Set            Set
+t and later  As rewritten     Clear          Clear
+===========  ===============  =============  =============
+
+Tick k - 1 carries CORE_INVALID for layer-1 rows 0 to 7 and layer-2 rows 0
+and 1, because their mark is made before the update of that tick, in cycle
+16k + 21 for layer 1 and 16k + 41 for layer 2. The flags of a tick are the OR
+of both layers and of every marked row. Held ticks follow the same table,
+because the rows are read whether or not the path is held, and carry
+NEURAL_HELD besides. A held tick t - 1 therefore carries WEIGHT_UNCORR and
+CORE_INVALID with NEURAL_HELD, and the row sets neither flag in tick t.
 
 The control of the neural path is triplicated: the host port of each layer
 with its request and target, the address and write enable of every weight
@@ -1361,13 +1407,33 @@ Offset   Name              Acc   Content
 0x0720   NN_INVALID        RO    [15:0] invalid cores, [31:16] invalid output neurons
 =======  ================  ====  ========================================================
 
-A write command holds PREADY low until the row is written in its slot (layer-1
-row j at tick phase j div 4, layer-2 row r at phase (4 + r) mod 16), within 19
-cycles of the request plus the slave's own wait states. It completes with PSLVERR and writes nothing unless the neural path is
+A write command holds PREADY low until the row is written in its next slot
+(see Weight rows), within 19 cycles of the request plus the slave's own wait
+states. It completes with PSLVERR and writes nothing unless the neural path is
 held. It clears the row's uncorrectable mark. A read command holds PREADY low
 until the row has been read in its compute slot. A command with both bits set,
 a row outside the layer (64 rows in layer 1, N_CORES in layer 2), or a core or
 output neuron that does not exist completes with PSLVERR.
+
+When NN_WSTATUS[1] reports an uncorrectable row, NN_RDATA_LO and NN_RDATA_HI
+hold the data bits of the word as read after the decoder's attempt to correct
+them, which can differ from the stored bits in one more bit. Their value is
+therefore not specified, and you must not use it. A read-back counts nothing
+and raises no fault of its own.
+
+Both halves of NN_ECC_COUNT add the counts of the two layers and wrap at 2^16.
+A read whose access cycle is at or after the cycle below returns the change,
+and an earlier read returns the value without it:
+
+=====================  ==============================================  ==========
+Field                  Event                                           Read from
+=====================  ==============================================  ==========
+NN_ECC_COUNT[15:0]     Write-back of a corrected row in cycle c        c + 2
+NN_ECC_COUNT[31:16]    Row marked by its read in cycle n               n + 6
+NN_INVALID, set        Row marked by its read in cycle n               n + 5
+NN_INVALID, cleared    Host write in cycle w of the last marked row    w + 1
+                       of the core or output neuron
+=====================  ==============================================  ==========
 
 Health status
 ~~~~~~~~~~~~~
