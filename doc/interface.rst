@@ -312,10 +312,10 @@ time base. Each input keeps a pending count pc of at most 3. In every cycle n:
 The spike vector S(k) holds the spikes of tick k. A tick in which any hit is
 dropped carries the SPIKE_OVERFLOW flag. The drops of cycle n leave the
 three stages of the encoder's drop count in cycle n + 3 and are added to the
-SPIKE_OVERFLOW register after that. While the neural path is held at the
-last cycle of a tick, S(k) is zero, every pending count is cleared, hits are
-ignored (and not counted) and the tick carries NEURAL_HELD. A commit flush
-clears the pending counts.
+SPIKE_OVERFLOW register after that. In every cycle in which the neural path
+is held, every pending count is cleared and hits are ignored (and not
+counted). A tick that is held (see the spans below) has S(k) zero and carries
+NEURAL_HELD. A commit flush clears the pending counts.
 
 Neuron arithmetic
 ~~~~~~~~~~~~~~~~~
