@@ -50,7 +50,7 @@ that covers it. Test names are the names that ``make test`` prints.
      - Spike overflow and weight errors arose after the event's flags had entered the in-flight queue, so a corrupt neural vector was accepted unflagged.
      - Medium
      - Neural flags travel per tick with the layer-2 output and join the event with its neural vector.
-     - neural (overflow flag per tick, and a double-bit layer-2 row that marks its output neuron invalid with one fault), trigger_latency (random per-tick flags joined over each event's neural window), tb_storm and tb_storm_high (flags of every message against the model), tb_upset (single weight upsets, no flag). No top-level case makes a weight row uncorrectable, so that flag is not checked in a message.
+     - neural (overflow flag per tick, and a double-bit layer-2 row that marks its output neuron invalid with one fault), trigger_latency (random per-tick flags joined over each event's neural window), tb_storm and tb_storm_high (flags of every message against the model), tb_upset (single weight upsets, no flag), tb_weights_uncorr_veto and tb_weights_uncorr_accept (a layer-1 and a layer-2 row made uncorrectable, WEIGHT_UNCORR and CORE_INVALID in every message, the WEIGHT_ECC entries and the interrupt, and the row rewritten, against the model under both settings of POLICY)
    * - 8
      - The neural window was taken from t0, but the encoder bins earlier, so about one event in eight lost its own tick.
      - Medium

@@ -34,10 +34,8 @@ Verification
 - The top-level upset cases reach triplet copies, memory arrays and three plain registers that ``dv/tb/tb.vlt`` makes public (the decoded row and the coded copy of every weight bank, and the message queue slots). The other unprotected groups of ``doc/upsets.rst`` are not upset at the top level, because the testbench cannot deposit into a flop that is not public under Verilator.
 - The decoded row flips of ``tb_upset_weight_writeback`` fall in quiet spans with no spike, so the change of one tick's sums that an upset of this unprotected register can make is not checked at the top level. Its flips of the decoded row and the coded copy are timed by the design's own write-back load and port capture strobes, because the specification gives no cycle for either. A strobe in a wrong cycle would move the flip, and only a changed count or read-back would show it.
 - The testbench applies upsets, forced words and heartbeat levels in a slot 2 ns after the rising edge, which gives the same cycle in Verilator and in the team's simulator. Of the cases with ``hb`` lines only ``tb_local_reset_count`` was run in the team's simulator to show it, and ``tb_upset_log_walk`` was not run there again.
-- No top-level case makes a weight row uncorrectable, so WEIGHT_UNCORR and CORE_INVALID are never checked in a message. The flags are checked per tick in the ``neural`` unit test and their join into the event in the trigger unit tests.
 - The long upset runs (``tb_upset_100k`` and ``tb_upset_2M``) check decisions, messages, counters, read-backs and PREADY, but not UPSET_COUNT, because the testbench does not count their upsets by unit group. The shorter ``tb_upset_*`` cases check every group's count.
 - The coincidence unit, trigger, link group, counters, event output and input conditioner gather their triplet mismatches without a register, so ``tb_upset_mismatch`` flips the mismatch triplets of the configuration unit, health monitor, spike encoder, both neuron layers and fault manager only.
-- ``python3 dv/mutants/mutants.py draw --add --count 1`` without ``--kind`` appends every candidate line of the control half, because a count of 0 in the split is taken as no limit. Single rows are drawn with ``--kind data`` or ``--kind control``.
 - The model refuses a setup commit of HM_WINDOW that can take effect after the sweep counter has passed the new window, because the phase of the rate windows then depends on the cycle of the flush, which the model does not track. The upset cases commit the health words first for this reason.
 - The trigger takes a head word that reaches the head register already past its due cycle out one cycle after it arrives. This cannot happen while the time base and the queue follow their proved invariants, and no test reaches it.
 - The HM_STATUS reads of the upset cases may wait up to 1,024 cycles, a bound the testbench chose because the specification gives none.
@@ -51,7 +49,6 @@ Verification
 - An upset that the testbench writes through VPI reaches the logic behind a triplet copy only because it is written 2 ns after the rising edge, before the falling edge at which Verilator evaluates the copies. A VPI write into a copy at the falling edge or after it is missed in part, and nothing reports it.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
-- ``tb_upset_ecc_count``, the only top-level case that flips the triplets of the corrected-error counts, was run in the team's simulator only. Its Verilator run, which ``make test`` makes, has not been done yet.
 
 Implementation
 --------------
@@ -65,7 +62,6 @@ Implementation
 - In units with macros the equivalence check runs without the synthesis-stage hints, because the stage files leave the macros undefined.
 - The equivalence check of ``make equiv`` takes a plain register as equal to a voted triplet, because it matches registers by their sequential behaviour. It passed on the neuron units with layouts of commit 22c5ec1, which lack the accumulator and parameter copy triplets of the RTL it was compared with, so it cannot show a triplet lost in synthesis or layout. Only the synthesis count of triplicated bits and the routed upset runs of ``make gates`` can.
 - The input and output delays of the ports (3.10 ns maximum, and 0.50 ns minimum at the inputs and -0.50 ns at the outputs) are an assumed budget, because the integrating system has not given one.
-- The testbench's design walk (``dv/tb/tb_vpi.c``) holds 131,072 scopes, so a much larger design would overflow it. Gate-level netlists skip the cells for this reason. It also keeps at most 65,536 upset targets and leaves out any beyond that without a message.
 - At gate level the netlist shell ties masks, heartbeats and unit resets to idle, so the mask timing, local reset and stuck-state cases cannot run on the netlist.
 
 Limits beyond the single-upset bar
