@@ -143,21 +143,26 @@ module tk_neuron_core #(
   end
 
   // Copy the neuron parameters locally, as they change only in a commit. The
-  // reset value and refractory count are written into the voted state at an
-  // update, so their copies are triplets. The threshold only decides a spike.
-  reg [`TK_MEMBRANE_W-1:0] threshold_reg;
+  // copies are triplets, because all neurons of the core read them at the same
+  // update. A flipped threshold would fire or silence up to 8 neurons in one
+  // tick, and the reset value and refractory count go into the voted state.
+  wire [`TK_MEMBRANE_W-1:0] threshold_reg;
   wire [`TK_MEMBRANE_W-1:0] reset_value_reg;
   wire [`TK_REFR_W-1:0] refractory_reg;
+  wire threshold_mismatch;
   wire reset_value_mismatch;
   wire refractory_value_mismatch;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      threshold_reg <= {`TK_MEMBRANE_W{1'b0}};
-    end else begin
-      threshold_reg <= cfg_threshold_i;
-    end
-  end
+  tk_tmr_reg #(
+      .WIDTH(`TK_MEMBRANE_W)
+  ) u_threshold (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (cfg_threshold_i),
+      .q_o       (threshold_reg),
+      .mismatch_o(threshold_mismatch)
+  );
 
   tk_tmr_reg #(
       .WIDTH(`TK_MEMBRANE_W)
@@ -239,7 +244,7 @@ module tk_neuron_core #(
   assign corrected_o = {2'b00, bank_corrected[0]} + {2'b00, bank_corrected[1]} +
       {2'b00, bank_corrected[2]} + {2'b00, bank_corrected[3]};
   assign mismatch_o = phase_mismatch || (|bank_mismatch) || (|update_mismatch) || (|acc_mismatch)
-      || reset_value_mismatch || refractory_value_mismatch;
+      || threshold_mismatch || reset_value_mismatch || refractory_value_mismatch;
   assign new_mark_o = {2'b00, bank_new_mark[0]} + {2'b00, bank_new_mark[1]} +
       {2'b00, bank_new_mark[2]} + {2'b00, bank_new_mark[3]};
 

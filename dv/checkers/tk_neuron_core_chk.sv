@@ -11,7 +11,9 @@ module tk_neuron_core_chk (
     input [2:0] corrected_o,
     input [2:0] new_mark_o,
     input init_i,
-    input local_rst_i
+    input local_rst_i,
+    input [`TK_MEMBRANE_W-1:0] cfg_threshold_i,
+    input [`TK_MEMBRANE_W-1:0] threshold_reg
 );
 
   // The phase advances by one every cycle, except where a local reset reloads it
@@ -23,6 +25,14 @@ module tk_neuron_core_chk (
   ) |-> phase_i == $past(
       phase_i
   ) + 1'b1);
+
+  // The voted threshold follows the configuration one cycle late
+  a_threshold_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> threshold_reg == $past(
+      cfg_threshold_i
+  ));
 
   // An uncorrectable row marks the core at once
   a_uncorr_marks :
@@ -127,15 +137,17 @@ module tk_neuron_update_chk (
 endmodule
 
 bind tk_neuron_core tk_neuron_core_chk u_tk_neuron_core_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .phase_i    (phase),
-    .uncorr_o   (uncorr_o),
-    .invalid_o  (invalid_o),
-    .corrected_o(corrected_o),
-    .new_mark_o (new_mark_o),
-    .init_i     (init_i),
-    .local_rst_i(local_rst_i)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .phase_i        (phase),
+    .uncorr_o       (uncorr_o),
+    .invalid_o      (invalid_o),
+    .corrected_o    (corrected_o),
+    .new_mark_o     (new_mark_o),
+    .init_i         (init_i),
+    .local_rst_i    (local_rst_i),
+    .cfg_threshold_i(cfg_threshold_i),
+    .threshold_reg  (threshold_reg)
 );
 
 bind tk_neuron_bank tk_neuron_bank_chk u_tk_neuron_bank_chk (

@@ -712,13 +712,13 @@ module tb_neural;
     end
   endtask
 
-  // Sequencer and per-tick flag triplets, returning the unit upset
-  localparam N_CONTROL = 37;
+  // Sequencer, per-tick flag and core parameter triplets, returning the unit upset
+  localparam N_CONTROL = 38;
 
   task automatic upset_control(int target, int unsigned r, output int unit);
     unit = target < 4 ? U_ENC : ((target < 15 || target == 26) ? U_L1 : U_L2);
     if (target == 28) unit = U_ENC;
-    if (target == 29 || target == 31 || target == 32 || target == 35) unit = U_L1;
+    if (target == 29 || target == 31 || target == 32 || target == 35 || target == 37) unit = U_L1;
     case (target)
       31: upset_l1_state(r, 1'b0);
       32: upset_l1_state(r, 1'b1);
@@ -726,6 +726,7 @@ module tb_neural;
       34: upset_l2_state(r, 1'b1);
       35: `TB_FLIP(u_neuron_l1.u_invalid, r)
       36: `TB_FLIP(u_neuron_l2.u_invalid, r)
+      37: `TB_FLIP(u_neuron_l1.g_core[12].u_core.u_threshold, r)
       28: `TB_FLIP(u_spike_enc.u_mismatch, r)
       29: `TB_FLIP(u_neuron_l1.u_mismatch, r)
       30: `TB_FLIP(u_neuron_l2.u_mismatch, r)
@@ -1117,9 +1118,9 @@ module tb_neural;
     end
     if (a == 0) fail("every layer-1 membrane was zero before the flushes");
 
-    // One copy of a sequencer, tick flag, neuron state or invalid flag triplet upset at a time
-    // while the path runs: every output and membrane as the reference, every beat kept, and one
-    // mismatch pulse per upset
+    // One copy of a sequencer, tick flag, neuron state, threshold or invalid flag triplet upset at
+    // a time while the path runs: every output and membrane as the reference, every beat kept, and
+    // one mismatch pulse per upset
     $display("neural: sequencer, tick flag and neuron state upsets at cycle %0d", cyc);
     begin
       int beats_before[3];

@@ -121,6 +121,10 @@ module tb_neuron_core;
   int seen_spike = 0;
   int ref_first_tick = 1 << 30;
 
+  // Threshold seen by one flipped copy, by tick, and the decisions it would change
+  int flipped_threshold[int];
+  int threshold_changes[int];
+
   // Pending row changes by first tick
   typedef struct {
     int tick;
@@ -186,6 +190,10 @@ module tb_neuron_core;
       vp = (t > 32767) ? 32767 : ((t < -32768) ? -32768 : t);
       if (t > 32767) seen_high++;
       if (t < -32768) seen_low++;
+      if (flipped_threshold.exists(k) && !(ref_held.exists(k) && ref_held[k]) &&
+          !ref_clear_at.exists(k) && ref_rc[i] == 0 && ((vp >= thr) != (vp >= flipped_threshold[k]))) begin
+        threshold_changes[k]++;
+      end
       if ((ref_held.exists(k) && ref_held[k]) || ref_clear_at.exists(k)) begin
         ref_v[i] = 0;
         ref_rc[i] = 0;
@@ -450,6 +458,10 @@ module tb_neuron_core;
       default: scope.copy2_reg[b] = ~scope.copy2_reg[b]; \
     endcase
 
+  task automatic flip_threshold(int copy, int b);
+    `TB_FLIP_COPY(dut.u_threshold, copy, b)
+  endtask
+
   localparam int ACC_W = WW + $clog2(`TK_AXONS);
   localparam int PATH_LEAK = 0;
   localparam int PATH_SHIFTED = 1;
@@ -697,6 +709,71 @@ module tb_neuron_core;
     if (upset_hits != flips) begin
       errors++;
       $display("ERROR %0d mismatch cycles at %0d datapath upsets", upset_hits, flips);
+    end
+
+    // Flip each copy of the threshold triplet in update cycles, first against a high threshold
+    // with the sign bit (false fires) and then against a low one with bit 14 (lost fires), each
+    // also with a random bit, and once outside an update
+    $display("neuron_core: threshold copy upsets at cycle %0d", cyc);
+    flips = 0;
+    upset_hits = 0;
+    path_errors_before = value_errors;
+    begin
+      int directed_ticks[$];
+      int changed_decisions;
+      changed_decisions = 0;
+      for (int g = 0; g < 2; g++) begin
+        if (g == 0) set_cfg(3000, -10, 2, 3);
+        else set_cfg(40, -10, 2, 0);
+        plan_spikes(current_tick(), current_tick() + 24, 45);
+        run_ticks(3);
+        for (int copy = 0; copy < 3; copy++) begin
+          for (int r = 0; r < 2; r++) begin
+            int b;
+            b = (r == 1) ? int'(rnd() % 16) : ((g == 0) ? 15 : 14);
+            wait_phase(5);
+            if (dut.update !== 1'b1) begin
+              errors++;
+              $display("ERROR threshold flip at cycle %0d misses the update", cyc);
+            end
+            k = (cyc - 37) / 16;
+            flipped_threshold[k] = int'($signed(cfg_threshold ^ (16'd1 << b)));
+            threshold_changes[k] = 0;
+            if (r == 0) directed_ticks.push_back(k);
+            flip_threshold(copy, b);
+            upset_cycle[cyc] = 1'b1;
+            flips++;
+            run_ticks(1);
+          end
+        end
+        wait_phase(10);
+        if (dut.update !== 1'b0) begin
+          errors++;
+          $display("ERROR threshold flip at cycle %0d falls in an update", cyc);
+        end
+        flip_threshold(int'(rnd() % 3), 15);
+        upset_cycle[cyc] = 1'b1;
+        flips++;
+        run_ticks(3);
+      end
+      foreach (threshold_changes[t]) changed_decisions += threshold_changes[t];
+      foreach (directed_ticks[d]) begin
+        if (threshold_changes[directed_ticks[d]] == 0) begin
+          errors++;
+          $display("ERROR threshold flip at tick %0d would change no decision", directed_ticks[d]);
+        end
+      end
+      $display("neuron_core: %0d threshold copy upsets, %0d decisions a single copy would change",
+               flips, changed_decisions);
+    end
+    if (value_errors != path_errors_before) begin
+      errors++;
+      $display("ERROR %0d spike, membrane or count errors at threshold copy upsets",
+               value_errors - path_errors_before);
+    end
+    if (upset_hits != flips) begin
+      errors++;
+      $display("ERROR %0d mismatch cycles at %0d threshold copy upsets", upset_hits, flips);
     end
 
     if (mismatch_cycles != 0) begin
