@@ -135,8 +135,8 @@ Unprotected flops
      - The spikes or input sum of one tick change. A neuron that fires falsely then stays silent for its refractory count, as after a noise input that fires it
      - 16 cycles (one tick), 240 after a false fire
      - Yes
-   * - L1, L2
-     - Threshold copy of each core and output neuron
+   * - L2
+     - Threshold copy of each output neuron
      - One spike decision at an update is wrong, which acts as one false or lost spike. A false fire resets the membrane and loads the refractory count, so the neuron stays silent for up to 15 ticks, as after a noise input that fires it
      - 240 cycles (15 ticks)
      - Yes
@@ -319,16 +319,19 @@ the voted membrane or count, where the part of the error below 2^k never leaks
 away. They are the leak shift copy, the shifted membrane, the leak term and
 the sum of each neuron, its tick accumulator, the pair sums of the gated
 weights of each output neuron, and the copies of the reset value and
-refractory count of each core and output neuron. The sum loads at calc and
-refreshes from its vote otherwise. The others load in every cycle, so a
-flipped copy is replaced at the next clock edge. Each upset is counted once in
-UPSET_COUNT of its layer. These triplets add 21,216 flops: 132 for each
-layer-1 neuron, 40 for each layer-1 core and 230 for each output neuron. Each
-puts one vote ahead of the logic it feeds (the shifter select, the subtract,
-the row adders, the tick adder, the clamp and threshold compare, and the
-membrane and count selects), and the accumulator's vote sits inside its
-accumulate loop. The threshold copy stays a plain flop, because its upset
-changes only one spike decision.
+refractory count of each core and output neuron. The threshold copy of each
+layer-1 core is a triplet too, because the 8 neurons of the core compare with
+it at the same update, and one flipped bit could fire or silence all of them
+in one tick. The sum loads at calc and refreshes from its vote otherwise. The
+others load in every cycle, so a flipped copy is replaced at the next clock
+edge. Each upset is counted once in UPSET_COUNT of its layer. These triplets
+add 21,728 flops: 132 for each layer-1 neuron, 72 for each layer-1 core and
+230 for each output neuron. Each puts one vote ahead of the logic it feeds
+(the shifter select, the subtract, the row adders, the tick adder, the clamp
+and threshold compare, and the membrane and count selects), and the
+accumulator's vote sits inside its accumulate loop. The threshold copy of an
+output neuron stays a plain flop, because only that neuron reads it, so its
+upset changes one spike decision.
 
 A layer-2 pair sum adds two gated 6-bit weights into 7 bits, so a flip of its
 top bit would move the tick input by 64, twice what one false or lost layer-1
