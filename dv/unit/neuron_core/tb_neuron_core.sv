@@ -711,9 +711,9 @@ module tb_neuron_core;
       $display("ERROR %0d mismatch cycles at %0d datapath upsets", upset_hits, flips);
     end
 
-    // Flip each copy of the threshold triplet in update cycles, first against a high threshold
-    // with the sign bit (false fires) and then against a low one with bit 14 (lost fires), each
-    // also with a random bit, and once outside an update
+    // Flip each copy of the threshold triplet in update cycles, with the sign bit against a high
+    // threshold (false fires) and against a negative one (lost fires), and with a random bit, then
+    // once outside an update
     $display("neuron_core: threshold copy upsets at cycle %0d", cyc);
     flips = 0;
     upset_hits = 0;
@@ -724,13 +724,13 @@ module tb_neuron_core;
       changed_decisions = 0;
       for (int g = 0; g < 2; g++) begin
         if (g == 0) set_cfg(3000, -10, 2, 3);
-        else set_cfg(40, -10, 2, 0);
+        else set_cfg(-2000, -10, 2, 0);
         plan_spikes(current_tick(), current_tick() + 24, 45);
         run_ticks(3);
         for (int copy = 0; copy < 3; copy++) begin
           for (int r = 0; r < 2; r++) begin
             int b;
-            b = (r == 1) ? int'(rnd() % 16) : ((g == 0) ? 15 : 14);
+            b = (r == 1) ? int'(rnd() % 16) : 15;
             wait_phase(5);
             if (dut.update !== 1'b1) begin
               errors++;
