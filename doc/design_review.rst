@@ -234,8 +234,8 @@ reading.
    * - 31
      - An upset of the plain threshold copy in an update cycle can fire a neuron that would not fire. The fire resets the membrane and loads the refractory count, so the neuron is silent for up to 15 ticks, while the upset table gives the group a bound of one tick. A noise input that fires the neuron acts the same way, so the bar is met, but the bound is short.
      - Low
-     - The upset table gives this group, and the false fires of the spike latches and gated weights, a bound of 240 cycles.
-     - None. Found by reading.
+     - The upset table gives this group, and the false fires of the spike latches and gated weights, a bound of 240 cycles. The layer-1 copy, which eight neurons share, is a triplet since row 40.
+     - None for layer 2. Found by reading. Layer 1 see row 40.
    * - 32
      - A weight memory counts a correction when it takes the corrected row for write-back, while the specification counts it when the write-back is done. A host write of the row in the write-back's slot drops the write-back, as specified, but the correction stays counted, and a local reset of the layer in the tick between them drops the write-back, so the row is corrected and counted a second time.
      - Low
@@ -335,3 +335,26 @@ the time tag, 2.76 ns of slack.
      - Low
      - Open. The monitor with both words left out passes this test and fails health_mon, which expects every corrected last count and high time to count. The specification must name the words that count: either the high time and last count count at every visit after the first ones after the global reset, or every corrected word that a visit writes back counts, the count word after a local reset included, which keeps RATE_ECC_COUNT an upset rate. The expectations of this test then follow the text.
      - health_rate_unused_ecc (high times of two readouts with low cycles, last counts of two readouts at a window end), see known issues
+
+Review before release
+---------------------
+
+Before the release, the known issues, the upset protection document and the
+design review were read against the requirements, and every plain flop group
+of the upset table was checked against the RTL that drives it. One fault was
+found by reading. The tests below ran on the fixed RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 40
+     - The threshold copy of a layer-1 core is one plain register that the eight neurons of the core compare with in the same update cycle. One upset of it in that cycle fires every neuron of the core, or none, so it acts as up to eight false or lost spikes, and each false fire resets a voted membrane and loads the refractory count.
+     - Medium
+     - The copy is a triplet loaded in every cycle, like the reset value and refractory copies beside it, and its corrections count once in UPSET_COUNT of layer 1. The output neurons keep one plain copy each, because an upset there changes one spike decision.
+     - neuron_core (each copy flipped in update cycles against a positive and a negative threshold and once outside, every spike, membrane and refractory count against the test's reference, one mismatch pulse per flip), neural (control upsets), tb_upset_neuron_datapath

@@ -483,12 +483,13 @@ counts and invalid flags are triplicated, and so are the registers that
 compute each update (the leak shift copy, the shifted membrane, the leak term
 and the sum of each neuron, its tick accumulator and the pair sums of the
 gated weights of each output neuron), the copies of the reset value and
-refractory count of each core and output neuron, the pending counts of the
+refractory count of each core and output neuron, the threshold copy of each
+core, the pending counts of the
 spike encoder and the three stages of its drop count. A single upset in any of
 them is corrected at the next clock edge, changes no spike, flag or count, and
 is counted once in UPSET_COUNT of its unit. The spike inputs and spike
 vectors, the gated weights of layer 1, the decoded rows and the threshold copy
-of each core and output neuron are not protected, so an upset in one of them
+of each output neuron are not protected, so an upset in one of them
 can change the spikes of the following ticks without a flag.
 
 Decision

@@ -349,6 +349,7 @@ Instance                                                          Contents
 ``u_neuron_l1.g_core[c].u_core.g_neuron[i].u_acc``                Tick input sum, 12 bits, read at calc
 ``u_neuron_l1.g_core[c].u_core.u_reset_value``                    Membrane reset value, 16 bits
 ``u_neuron_l1.g_core[c].u_core.u_refractory_value``               Refractory count loaded at a spike, 4 bits
+``u_neuron_l1.g_core[c].u_core.u_threshold``                      Spike threshold, 16 bits, read at the update
 ``u_neuron_l2.g_out[n].u_out.u_update.u_leak``                    As in layer 1
 ``u_neuron_l2.g_out[n].u_out.u_update.u_shifted``                 As in layer 1
 ``u_neuron_l2.g_out[n].u_out.u_update.u_leaked``                  As in layer 1

@@ -37,6 +37,7 @@ GROUPS = {
         "*.u_neuron_l1.g_core*.u_acc",
         "*.u_neuron_l1.g_core*.u_reset_value",
         "*.u_neuron_l1.g_core*.u_refractory_value",
+        "*.u_neuron_l1.g_core*.u_threshold",
         "*.u_neuron_l2.g_out*.u_leak",
         "*.u_neuron_l2.g_out*.u_shifted",
         "*.u_neuron_l2.g_out*.u_leaked",
