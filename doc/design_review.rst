@@ -340,9 +340,10 @@ Review before release
 ---------------------
 
 Before the release, the known issues, the upset protection document and the
-design review were read against the requirements, and every plain flop group
-of the upset table was checked against the RTL that drives it. One fault was
-found by reading. The tests below ran on the fixed RTL.
+design review were read against the requirements, and the RTL was read where
+the protection of a group was in question. Not every plain flop group was
+checked against its RTL. One fault was found by reading, and the tests below
+ran on the fixed RTL.
 
 .. list-table::
    :header-rows: 1
