@@ -67,6 +67,9 @@ read_sdc $margin_sdc
 puts "synth: synthesizing $top with the margin of [file tail $margin_sdc]"
 synthesize -removed $out_dir/removed.rpt
 write_netlist $netlist
+
+# Drop the build-only path margin of the time tag, which read_sdc keeps
+unset_path_exceptions -to [get_cells {u_counters.u_timetag.u_*.copy*}]
 read_sdc $sdc_file
 
 # Write the reports
