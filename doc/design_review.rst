@@ -317,9 +317,12 @@ for an upset of each changed flop, for global and local resets, host weight
 writes and scrub write-backs. No fault was found in the other fixes. The
 equivalence proof of the old and the new time tag was run again with Yosys on
 the final text, with the triplet and synchronizer modules flattened in, and
-proved all 6,329 cells with every output of the module matched. Every prefix
-node keeps its own net, and ``make synth`` gives the counters unit, which holds
-the time tag, 2.76 ns of slack.
+proved all 6,329 cells with every output of the module matched. That time tag
+kept a net for every prefix node, and ``make synth`` gave the counters unit,
+which holds it, 2.76 ns of slack. The time tag was later written with the
+language's operators. The same Yosys script proved the new module equal to the
+old one (4,261 of 4,261 cells), and ``make synth`` gives the counters unit
+0.79 ns with the build-only margin of ``syn/synth_margin.sdc``.
 
 .. list-table::
    :header-rows: 1
