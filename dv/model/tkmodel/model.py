@@ -16,7 +16,7 @@ from .frontend import (
 )
 from .intervals import Lookup, clip, intersect, merge, shift, stretch, union
 from .links import LinkReceiver
-from .neural import TICK, NeuronLayers, encode_spikes, nn_window
+from .neural import TICK, NeuronLayers, encode_spikes, nn_window, tick_held_by, weight_faults
 from .timetag import TimeTag
 from .watchdog import CFG as CFG_UNIT
 from .watchdog import COND as COND_UNIT
@@ -29,6 +29,9 @@ from .watchdog import Watchdog
 
 # Fault log unit of a WEIGHT_ECC fault, by layer
 WEIGHT_UNITS = (L1_UNIT, L2_UNIT)
+
+# A CTRL write that starts in cycle c has its access in c + 1 and changes NN_HOLD from c + 2
+HOLD_DELAY = 2
 
 # Cycles that a level held through a conditioner reset must have been high before it,
 # so that the filter's holdoff has run out by the time it fires again
@@ -666,19 +669,32 @@ class Model:
     # Spike encoder and neuron layers
     def _neural(self):
         stim = self.stim
-        hold_changes = sorted(stim.nn_hold_changes)
         epochs = self._epochs()
 
-        def held(n):
+        # Held cycles of the path, by NN_HOLD and by NEURAL_RUN of each epoch
+        changes = sorted({0} | {c + HOLD_DELAY for c, _ in stim.nn_hold_changes} | {start for start, _ in epochs})
+        hold_changes = sorted(stim.nn_hold_changes)
+
+        def level(n):
             hold = stim.nn_hold
             for cycle, value in hold_changes:
-                if cycle <= n:
+                if cycle + HOLD_DELAY <= n:
                     hold = value
             cfg = self.cfg0
             for start, c in epochs:
                 if start <= n:
                     cfg = c
             return bool(hold or not cfg.neural_run)
+
+        spans = []
+        for i, start in enumerate(changes):
+            stop = changes[i + 1] if i + 1 < len(changes) else 1 << 62
+            if level(start):
+                spans.append((start, stop))
+        held_cycles = Lookup(merge(spans))
+
+        def held(n):
+            return held_cycles.at(n)
 
         self.held = held
         levels = [[] for _ in range(C.N_SPK)]
@@ -698,7 +714,7 @@ class Model:
         rises = [[a for a, _ in merge(x)] for x in levels]
         flushes = [c.flush for c in self.commits]
         self.spikes, self.overflow_ticks, self.dropped = encode_spikes(
-            rises, held, flushes, self.horizon, self.watchdog.spike_spans
+            rises, held_cycles, flushes, self.horizon, self.watchdog.spike_spans
         )
         layers = NeuronLayers(stim.weights, self.cfg0)
         self.nn_out = {}
@@ -710,7 +726,7 @@ class Model:
             flush_held.update(k for k in range((f - 57) // TICK, f // TICK + 1) if 16 * k + 16 <= f <= 16 * k + 57)
         last_tick = self.horizon // TICK
         lost_rows = stim.lost_rows
-        self.weight_faults = [(r.mark_slot, WEIGHT_UNITS[r.layer]) for r in lost_rows]
+        self.weight_faults = [(cycle, WEIGHT_UNITS[layer]) for cycle, layer in weight_faults(lost_rows)]
         for k in range(last_tick + 1):
             tick_end = k * TICK + TICK - 1
             flags = 1 if k in self.overflow_ticks else 0
@@ -721,7 +737,7 @@ class Model:
                 flags |= 1 << 2
 
             # A held tick keeps its overflow and weight flags, as every other flag
-            if held(tick_end) or self.watchdog.neural_held(k):
+            if tick_held_by(held_cycles, k) or self.watchdog.neural_held(k):
                 layers.clear()
                 self.nn_flags[k] = flags | 1 << 3
                 continue

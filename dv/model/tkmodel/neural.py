@@ -53,8 +53,8 @@ class WeightMemory:
 def encode_spikes(rises, held, flushes, end, resets=()):
     """Pending-count encoder over every input.
 
-    rises[i] is the sorted list of rising-edge cycles of spike input i, held(n)
-    says whether the neural path is held in cycle n, and resets are the
+    rises[i] is the sorted list of rising-edge cycles of spike input i, held is
+    the Lookup of the cycles in which the neural path is held, and resets are the
     [start, stop) spans of encoder resets with their settle time. Returns the
     spikes per tick, the ticks with an overflow and the total of dropped hits.
     """
@@ -65,15 +65,20 @@ def encode_spikes(rises, held, flushes, end, resets=()):
     flush_set = set(flushes)
     reset_list = sorted(resets)
 
-    # Pending counts clear in every reset and settle cycle, and a tick that meets one
-    # sends nothing. Its cycles after the settle count hits as usual, and its last
-    # cycle still takes one from a pending count, because only the output of a held
-    # tick is suppressed.
+    # Pending counts clear in every held, flush, reset and settle cycle, whose hits
+    # are ignored. A tick that meets a reset sends nothing. Its cycles after the
+    # settle count hits as usual, and its last cycle still takes one from a pending
+    # count, because only the output of a held tick is suppressed.
     def reset_between(low, high):
         return any(a <= high and low <= b - 1 for a, b in reset_list)
 
     def in_reset(n):
         return any(a <= n < b for a, b in reset_list)
+
+    def cleared_between(low, high):
+        if held.overlaps(low, high) or reset_between(low, high):
+            return True
+        return any(low <= f <= high for f in flush_list)
 
     def tick_held(k):
         return reset_between(k * TICK, k * TICK + TICK - 1)
@@ -86,22 +91,19 @@ def encode_spikes(rises, held, flushes, end, resets=()):
             # drain tick ends between the last cycle and this one
             tick_end = (last + 1) // TICK * TICK + TICK - 1
             while pc > 0 and tick_end < stop:
-                cleared = held(tick_end) or any(last < f <= tick_end for f in flush_list)
-                if cleared or reset_between(last + 1, tick_end):
+                if cleared_between(last + 1, tick_end):
                     pc = 0
                     break
                 if not tick_held(tick_end // TICK):
                     spikes.setdefault(tick_end // TICK, set()).add(index)
                 pc -= 1
                 tick_end += TICK
-            if pc and any(last < f < stop for f in flush_list):
-                pc = 0
-            if pc and n is not None and reset_between(last + 1, n):
+            if pc and cleared_between(last + 1, stop - 1):
                 pc = 0
             if n is None:
                 break
             last = n
-            if held(n) or in_reset(n) or n in flush_set:
+            if held.at(n) or in_reset(n) or n in flush_set:
                 pc = 0
                 continue
             a = pc + 1
@@ -115,6 +117,16 @@ def encode_spikes(rises, held, flushes, end, resets=()):
                 a = PEND_MAX
             pc = a
     return spikes, overflow, dropped
+
+
+# Cycles of each unit's span that hold tick k, from 16k
+HOLD_SPANS = ((0, 15), (18, 37), (38, 57))
+
+
+def tick_held_by(held, tick):
+    """Tick held because the path is held in one cycle of the encoder, layer-1 or layer-2 span."""
+    base = TICK * tick
+    return any(held.overlaps(base + first, base + last) for first, last in HOLD_SPANS)
 
 
 class NeuronLayers:
@@ -189,11 +201,17 @@ class NeuronLayers:
         return out, l1
 
 
-# Cycles from a row's read slot to its decoded row, and the update cycle of each layer in its tick
-DECODE_DELAY = 2
-UPDATE_OFFSET = (37, 57)
+# Cycles from the marking read of a row to its core being invalid, to WEIGHT_ECC,
+# to NN_INVALID and to the uncorrectable half of NN_ECC_COUNT
+MARK_DELAY = 4
+FAULT_RAISE = 5
+INVALID_READ = 5
+COUNT_READ = 6
 
-# A flip or a marking this close to a read or an update has no specified outcome
+# Corrected rows count in NN_ECC_COUNT from two cycles after the write-back
+CORRECTED_READ = 2
+
+# A flip this close to a read has no specified outcome
 SLOT_MARGIN = 3
 
 
@@ -202,6 +220,10 @@ def row_slot(layer, row, tick):
     if layer:
         return TICK * (tick + 2) + 4 + row
     return TICK * (tick + 1) + (row >> 2)
+
+
+def row_position(layer, row):
+    return row if layer else row >> 2
 
 
 def write_slot(layer, row, request):
@@ -214,10 +236,10 @@ def write_slot(layer, row, request):
 class LostRow:
     """A weight row made uncorrectable by two flips between two of its reads.
 
-    The first read after the flips marks the row. That tick and every later one that
-    reads it before the host rewrites it gets nothing from the row and carries
-    WEIGHT_UNCORR. The core or output neuron is invalid from the decoded read to the
-    rewrite, and a tick carries CORE_INVALID when its layer updates inside that span.
+    The first read after the flips, in cycle n of tick k, marks the row. Ticks k
+    to t - 1, t being the first tick read at or after the rewrite, get nothing
+    from the row and carry WEIGHT_UNCORR and CORE_INVALID. Tick k - 1 carries
+    CORE_INVALID too when the row's position is 0 or 1.
     """
 
     def __init__(self, layer, index, row, flips):
@@ -234,11 +256,12 @@ class LostRow:
         before = row_slot(layer, row, tick - 1)
         if self.flips[0] - before < SLOT_MARGIN or self.mark_slot - self.flips[-1] < SLOT_MARGIN:
             raise ValueError("weight row flips at %s too close to the reads at %d and %d" % (self.flips, before, self.mark_slot))
-        self.mark = self.mark_slot + DECODE_DELAY
-        update = TICK * (self.mark // TICK) + UPDATE_OFFSET[layer] % TICK
-        for cycle in (update - TICK, update, update + TICK):
-            if abs(cycle - self.mark) < SLOT_MARGIN:
-                raise ValueError("weight row marked at %d, too close to the update at %d" % (self.mark, cycle))
+        self.mark = self.mark_slot + MARK_DELAY
+        self.fault = self.mark_slot + FAULT_RAISE
+
+    @property
+    def position(self):
+        return row_position(self.layer, self.row)
 
     def rewritten(self, request):
         self.rewrite = write_slot(self.layer, self.row, request)
@@ -250,9 +273,40 @@ class LostRow:
         return self.rewrite is None or row_slot(self.layer, self.row, tick) < self.rewrite
 
     def invalid(self, tick):
-        """The row's core or output neuron is invalid at the layer's update of a tick."""
-        update = TICK * tick + UPDATE_OFFSET[self.layer]
-        return self.mark <= update and (self.rewrite is None or update < self.rewrite)
+        """The row flags CORE_INVALID in a tick."""
+        if tick == self.first_tick - 1:
+            return self.position <= 1
+        return self.lost(tick)
+
+    def invalid_at(self, access):
+        """The row's core or output neuron reads as invalid in NN_INVALID."""
+        if access < self.mark_slot + INVALID_READ:
+            return False
+        return self.rewrite is None or access < self.rewrite + 1
+
+    def counted_at(self, access):
+        return access >= self.mark_slot + COUNT_READ
+
+
+def nn_invalid_at(lost_rows, access):
+    """NN_INVALID read in an access cycle (bit 16 layer + core or output neuron)."""
+    value = 0
+    for row in lost_rows:
+        if row.invalid_at(access):
+            value |= 1 << (16 * row.layer + row.index)
+    return value
+
+
+def nn_ecc_count_at(lost_rows, access, writebacks=()):
+    """NN_ECC_COUNT read in an access cycle, from the marked rows and the write-back cycles of corrected rows."""
+    corrected = sum(1 for cycle in writebacks if access >= cycle + CORRECTED_READ)
+    uncorrectable = sum(1 for row in lost_rows if row.counted_at(access))
+    return (uncorrectable & 0xFFFF) << 16 | corrected & 0xFFFF
+
+
+def weight_faults(lost_rows):
+    """WEIGHT_ECC raise cycles by layer, one for the rows of a layer marked in one cycle."""
+    return sorted({(row.fault, row.layer) for row in lost_rows})
 
 
 def nn_window(t0, window):

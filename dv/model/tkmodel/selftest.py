@@ -9,7 +9,20 @@ from . import config as C
 from .crc import crc8, crc32_bytes, crc32_words, words_to_bytes
 from .frontend import COUNT_WORD, HIGH_WORD, LAST_WORD, HealthMonitor, ecc_count_at
 from .model import Model
-from .neural import LostRow, NeuronLayers, WeightMemory, decode_row, encode_row, row_slot
+from .intervals import Lookup
+from .neural import (
+    LostRow,
+    NeuronLayers,
+    WeightMemory,
+    decode_row,
+    encode_row,
+    nn_ecc_count_at,
+    nn_invalid_at,
+    row_slot,
+    tick_held_by,
+    weight_faults,
+)
+from .watchdog import FaultLog, WEIGHT_ECC
 from .stim import Stim
 
 failures = []
@@ -68,18 +81,30 @@ def test_encoder():
     print("Spike encoder")
     from .neural import encode_spikes
 
-    spikes, overflow, dropped = encode_spikes([[0, 1, 2, 3, 4], [15, 31, 32], [14, 15]], lambda n: False, [], 200)
+    never = Lookup([])
+    spikes, overflow, dropped = encode_spikes([[0, 1, 2, 3, 4], [15, 31, 32], [14, 15]], never, [], 200)
     check("queue limit spikes", sorted(k for k, v in spikes.items() if 0 in v), [0, 1, 2])
     check("queue limit overflow", sorted(overflow), [0])
     check("queue limit dropped", dropped, 2)
     check("hit on the last cycle", sorted(k for k, v in spikes.items() if 1 in v), [0, 1, 2])
     check("two hits at a tick end", sorted(k for k, v in spikes.items() if 2 in v), [0, 1])
-    spikes, overflow, dropped = encode_spikes([[0, 1, 2, 3]], lambda n: n >= 8, [], 100)
+    spikes, overflow, dropped = encode_spikes([[0, 1, 2, 3]], Lookup([(8, 1 << 40)]), [], 100)
     check("held tick clears", (spikes, dropped), ({}, 1))
+
+    # One held cycle at 5 clears the two counts before it and ignores its own hit,
+    # and a hit at 6 counts again
+    spikes, _, _ = encode_spikes([[0, 1, 20], [5], [6]], Lookup([(5, 6)]), [], 100)
+    check("held cycle clears counts", sorted(k for k, v in spikes.items() if 0 in v), [1])
+    check("hit in a held cycle ignored", sorted(k for k, v in spikes.items() if 1 in v), [])
+    check("hit after a held cycle", sorted(k for k, v in spikes.items() if 2 in v), [0])
+
+    # Three hits spike in tick 0, and a hold of cycle 31 alone clears the other two
+    spikes, _, _ = encode_spikes([[0, 1, 2]], Lookup([(31, 32)]), [], 100)
+    check("hold at a tick end", spikes, {0: {0}})
 
     # Reset and settle over cycles 20 to 39, so tick 2 is held. Its two later hits count, its
     # last cycle takes one of them without a spike, and the other spikes in tick 3.
-    spikes, overflow, dropped = encode_spikes([[25, 42, 43]], lambda n: False, [], 100, resets=[(20, 40)])
+    spikes, overflow, dropped = encode_spikes([[25, 42, 43]], never, [], 100, resets=[(20, 40)])
     check("hits after the settle", (spikes, sorted(overflow), dropped), ({3: {0}}, [], 0))
 
 
@@ -200,15 +225,62 @@ def test_lost_rows():
     print("Uncorrectable weight rows")
     check("layer-1 slot, word 10", row_slot(0, 40, 100), 1626)
     check("layer-2 slot, row 12", row_slot(1, 12, 100), 1648)
+
+    # Row 40 (position 10) read for tick 100 in 1626, marked from 1630
     lost = LostRow(0, 3, 40, [1620, 1622])
     check("first lost tick", lost.first_tick, 100)
-    check("marked after decode", lost.mark, 1628)
-    check("tick before not lost", (lost.lost(99), lost.invalid(99)), (False, False))
+    check("marked from n + 4", lost.mark, 1630)
+    check("tick before, position 10", (lost.lost(99), lost.invalid(99)), (False, False))
     check("first tick lost and invalid", (lost.lost(100), lost.invalid(100)), (True, True))
+    check("NN_INVALID before n + 5", nn_invalid_at([lost], 1630), 0)
+    check("NN_INVALID from n + 5", nn_invalid_at([lost], 1631), 1 << 3)
+    check("count before n + 6", nn_ecc_count_at([lost], 1631), 0)
+    check("count from n + 6", nn_ecc_count_at([lost], 1632), 1 << 16)
+    check("WEIGHT_ECC raised at n + 5", weight_faults([lost]), [(1631, 0)])
+    log = FaultLog()
+    for cycle, layer in weight_faults([lost]):
+        log.raise_fault(cycle + 1, 5 + layer, WEIGHT_ECC)
+    check("fault entry written at n + 6", log.entries()[0], [(1632, 5, WEIGHT_ECC, 0)])
+
+    # Rewrite requested in 2000 lands in the slot at 2010, which tick 124 reads
     lost.rewritten(2000)
     check("rewrite slot", lost.rewrite, 2010)
     check("last tick before rewrite", (lost.lost(123), lost.invalid(123)), (True, True))
     check("first tick after rewrite", (lost.lost(124), lost.invalid(124)), (False, False))
+    check("NN_INVALID in the write cycle", nn_invalid_at([lost], 2010), 1 << 3)
+    check("NN_INVALID from w + 1", nn_invalid_at([lost], 2011), 0)
+    check("count kept after rewrite", nn_ecc_count_at([lost], 2011), 1 << 16)
+
+    # Layer-1 row 5 (position 1) read in 1617 and marked in 1621, before the layer-1
+    # update of tick 99, so tick 99 is invalid but keeps the row
+    early = LostRow(0, 4, 5, [1605, 1607])
+    check("position 1 first tick", early.first_tick, 100)
+    check("position 1 mark at 16k + 21", early.mark, 1621)
+    check("position 1 tick before", (early.lost(99), early.invalid(99)), (False, True))
+    check("position 1 two ticks before", early.invalid(98), False)
+    late = LostRow(0, 4, 8, [1606, 1608])
+    check("position 2 tick before", (late.lost(99), late.invalid(99)), (False, False))
+
+    # Layer-2 rows 1 and 2 read for tick 100 in 1637 and 1638
+    out1 = LostRow(1, 2, 1, [1625, 1627])
+    check("layer-2 row 1 mark at 16k + 41", (out1.first_tick, out1.mark), (100, 1641))
+    check("layer-2 position 1 tick before", (out1.lost(99), out1.invalid(99)), (False, True))
+    out2 = LostRow(1, 2, 2, [1626, 1628])
+    check("layer-2 position 2 tick before", (out2.lost(99), out2.invalid(99)), (False, False))
+    check("NN_INVALID of an output neuron", nn_invalid_at([out1], 1642), 1 << 18)
+
+    # Two rows of one core stay invalid until the second is rewritten
+    first = LostRow(0, 4, 0, [1605, 1607])
+    second = LostRow(0, 4, 1, [1605, 1607])
+    first.rewritten(2000)
+    check("core invalid until its last row", nn_invalid_at([first, second], 2100), 1 << 4)
+    check("both rows counted", nn_ecc_count_at([first, second], 2100), 2 << 16)
+
+    # Rows of one layer marked in one cycle raise one fault, the other layer its own
+    other = LostRow(0, 9, 0, [1605, 1607])
+    check("one fault per layer and cycle", weight_faults([first, other, out1]), [(1621, 0), (1642, 1)])
+    check("corrected rows from c + 2", (nn_ecc_count_at([], 501, [500]), nn_ecc_count_at([], 502, [500])), (0, 1))
+
     try:
         LostRow(0, 3, 40, [1625, 1627])
         check("flip at a read refused", False, True)
@@ -225,6 +297,35 @@ def test_lost_rows():
     check("row back, membrane", int(layers.v1[0, 0]), 10)
 
 
+def test_hold_spans():
+    print("NN_HOLD spans")
+
+    # Cycles 176 and 177 are 16k + 16 and 16k + 17 of tick 10, which lie in the
+    # layer-2 span of tick 8, the layer-1 span of tick 9 and the encoder span of tick 11
+    edge = Lookup([(176, 178)])
+    check("hold in 16k + 16 and 16k + 17", [k for k in range(5, 15) if tick_held_by(edge, k)], [8, 9, 11])
+
+    # Cycle 198 is 16k + 38 of tick 10, in the layer-2 spans of ticks 9 and 10, the
+    # layer-1 span of tick 11 and the encoder span of tick 12
+    one = Lookup([(198, 199)])
+    check("hold in 16k + 38", [k for k in range(5, 15) if tick_held_by(one, k)], [9, 10, 11, 12])
+    check("hold at 16k + 57 only", [k for k in range(5, 15) if tick_held_by(Lookup([(217, 218)]), k)], [10, 11, 12, 13])
+
+    # A CTRL write starting in c sets NN_HOLD from c + 2
+    stim = Stim("hold")
+    stim.commit()
+    origin = stim.begin()
+    start = origin + 160 - origin % 16 + 14
+    stim.timed_wr(start, C.CTRL, 2)
+    stim.timed_wr(start + 4, C.CTRL, 0)
+    stim.end(start + 400)
+    model = Model(stim).run()
+    check("NN_HOLD levels around the writes", [model.held(start + d) for d in (1, 2, 5, 6)], [False, True, True, False])
+    tick = (start - 14) // 16
+    held = [k - tick for k in range(tick - 3, tick + 4) if model.nn_flags.get(k, 0) & 1 << 3]
+    check("ticks held by 16k + 16 to 16k + 19", held, [-2, -1, 0, 1])
+
+
 def main():
     test_crc()
     test_neuron()
@@ -232,6 +333,7 @@ def main():
     test_delays()
     test_health()
     test_lost_rows()
+    test_hold_spans()
     if failures:
         print("FAIL model_selftest: %d checks failed" % len(failures))
         return 1

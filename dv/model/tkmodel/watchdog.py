@@ -35,11 +35,6 @@ SAFE_RAISE = 2
 
 IRQ_LATE = 2
 
-# The specification does not give the cycle that raises WEIGHT_ECC, so the entry is
-# taken from the cycle after the row's read slot, within this many cycles
-WEIGHT_FAULT_LATE = 8
-
-
 class WatchdogError(Exception):
     pass
 
@@ -344,7 +339,7 @@ class Watchdog:
         for cycle in safe_entries(model):
             log.raise_fault(cycle + 1, SAFE_UNIT, SAFE_MODE)
         for cycle, unit in getattr(model, "weight_faults", []):
-            log.raise_fault(cycle + 1, unit, WEIGHT_ECC, WEIGHT_FAULT_LATE)
+            log.raise_fault(cycle + 1, unit, WEIGHT_ECC)
         entries, dropped = log.entries()
         for cycle, unit, cause, late in entries:
             tag, _ = model.time.at(cycle)
