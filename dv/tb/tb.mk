@@ -35,7 +35,7 @@ TB_CASES := latency_96_w1 latency_96_w32 latency_192_w1 latency_192_w32 latency_
 	decision_classes busy_long backpressure rate_50k high_rate_mode \
 	commit_in_flight dark_pulses hot_readout stuck_readout a_dead_b_chatters \
 	crc_error_mid_event seq_error lock_loss_relock acceptance_97 random_0 random_1 random_2 \
-	random_3 random_4 random_5 random_6 random_7 neural storm smoke pps
+	random_3 random_4 random_5 random_6 random_7 neural neural_hold_edge storm smoke pps
 
 # Cases written for coverage holes
 TB_CASES += busy_upset storm_saturate
