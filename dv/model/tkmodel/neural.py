@@ -227,7 +227,7 @@ def row_position(layer, row):
 
 
 def write_slot(layer, row, request):
-    """First slot of a row after the access cycle (request + 1) of its write command."""
+    """First slot of a row at least two cycles after its write command starts."""
     phase = (4 + row) % TICK if layer else row >> 2
     cycle = request + 2
     return cycle + (phase - cycle) % TICK
