@@ -378,7 +378,7 @@ Layer 2     16k + 38 to 16k + 57
 
 One held cycle anywhere in these spans is enough to hold the tick. A hold in
 cycles 16k + 16 and 16k + 17 alone does not hold tick k, because they fall in
-the spans of ticks k + 1 and k - 1. In every cycle in which the encoder is
+the spans of ticks k - 2, k - 1 and k + 1, which it holds. In every cycle in which the encoder is
 held, its pending counts are cleared and hits are ignored. A held tick gives
 zero spikes and clears the membranes and refractory counts at its update. Its
 other flags are set as for any tick.
