@@ -961,8 +961,9 @@ Each readout has three words in the rate memory, each SEC-DED protected: the
 window count with its incomplete mark, the last count, and the high time. The
 codes of the count and the last count also cover the readout's index, which
 they do not store. The high-time word stores the index and the parity of the
-sweep that wrote it under its own code. A visit corrects a single-bit error,
-writes the word back corrected and counts it in RATE_ECC_COUNT. A word whose decoded index differs from the
+sweep that wrote it under its own code. A visit corrects a single-bit error and
+writes the word back corrected. The words that RATE_ECC_COUNT counts are given
+in Corrected memory errors. A word whose decoded index differs from the
 visited readout was written to the wrong address and counts as uncorrectable,
 and a high-time word that holds another readout's index makes all three words
 of the record uncorrectable. A record whose sweep parity is not that of the previous sweep
@@ -1328,14 +1329,19 @@ QUEUE_ECC_COUNT     a word 1 to 6 of a message that decodes with a single-bit   
                     error as it is loaded into the output register. Each load       on TDATA
                     counts, so a message resent with RETRY counts its words again
 RATE_ECC_COUNT      a word of the visited record that decodes with a single-bit     v + 2, the write-back cycle of the
-                    error and is used by the visit. Words that count as             visit at cycle v
-                    uncorrectable (a wrong index, another readout's record, a
-                    stale record) do not count. Nor do the words ignored by the
-                    first visits after the global reset, the count word at the
-                    first visit after a local reset, which restarts the count
-                    and overwrites it, and HM_STATUS reads. A visit that a
-                    monitor reset leaves without effect counts nothing, and the
-                    word is counted at the next visit that writes it back
+                    error, whether the visit uses its value or overwrites it (a     visit at cycle v
+                    high time that a low cycle restarts, a last count at a window
+                    end, the count word at the first visit after a local reset).
+                    Words that count as uncorrectable (a wrong index, another
+                    readout's record, a stale record) do not count. Nor do words
+                    not yet written since the global reset, which the first
+                    visits after it ignore, as do the first visits of a local
+                    reset that starts before cycle g + 259 (Monitor resets), and
+                    HM_STATUS reads. A visit that a monitor reset leaves without
+                    effect counts nothing, and the word is counted at the next
+                    visit that writes it back. Each single upset of a stored word
+                    therefore counts once, at the write-back of the first visit
+                    that reads it and takes effect
 FLIGHT_ECC_COUNT    an entry that leaves the queue with a single-bit error, as it   t0 + L - 4
                     was stored in the cycle before it leaves. A flip of its
                     stored word counts whether it came while the entry waited

@@ -486,10 +486,10 @@ module tk_health_mon #(
   wire high_bad = (word_double[2] || record_stale) && !add_cold;
   wire count_restart = add_fresh_reg || count_bad;
 
-  // Keep the words that the visit corrects and uses, for the count at their write-back. The
-  // first visit after a reset restarts the count, so its count word is not used.
-  wire [2:0] add_used = {!add_cold, !add_cold, !add_fresh_reg} & {3{!record_stale}};
-  wire [2:0] add_corrected = add_used & word_single & ~word_double;
+  // Keep the corrected words for the count at their write-back. Every word read counts, used
+  // or overwritten, so that each upset of a stored word counts once.
+  wire add_counted = !add_cold && !record_stale;
+  wire [2:0] add_corrected = {3{add_counted}} & word_single & ~word_double;
 
   // Add the pre-count to the window count, step the high time. Split the
   // saturating add at the pre-count width, so the low carry only selects the

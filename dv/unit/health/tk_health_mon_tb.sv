@@ -823,16 +823,32 @@ module tk_health_mon_tb;
     end
   endtask
 
-  // Flip one bit of the last count of readout r and start a local reset at the visit that
-  // reads it or one or two cycles after. That visit has no effect, so the first visit after
-  // the reset is the one that uses and writes back the word, and the flip counts once.
-  task automatic lost_visit_ecc(int r, int offset);
+  // Return the first visit of readout r in cycle n or later
+  function automatic longint next_visit(int r, longint n);
+    return n + ((longint'(r) - n) % longint'(SWEEP) + longint'(SWEEP)) % longint'(SWEEP);
+  endfunction
+
+  // Check that the single flip of word s of readout r counted once, in the write-back
+  // cycle of its visit at v
+  task automatic expect_one_correction(string what, int pulses_before, int s, longint v);
+    if (rate_pulses - pulses_before != 1 || rate_pulse_bits != 3'(1 << s) ||
+        rate_pulse_cycle != v + 2)
+      fail($sformatf("%s: %0d corrections, last bits %b at cycle %0d, expected one at cycle %0d",
+                     what, rate_pulses - pulses_before, rate_pulse_bits, rate_pulse_cycle, v + 2));
+    else $display("  ok: %s, one correction at cycle %0d", what, rate_pulse_cycle);
+  endtask
+
+  // Flip one bit of word s of readout r and start a local reset at the visit that reads it or
+  // one or two cycles after. That visit has no effect, so the first visit after the reset is
+  // the one that writes the word back, and the flip counts once there.
+  task automatic lost_visit_ecc(int r, int offset, int s);
     int pulses_before;
     longint visit;
+    longint first_visit;
     read_enable = 0;
     while (read_busy) step();
     pulses_before = rate_pulses;
-    upset_rate(r, 1, 1);
+    upset_rate(r, s, 1);
     rate_singles++;
     while ((cycle % longint'(SWEEP)) != longint'(r)) step();
     visit = cycle;
@@ -841,45 +857,42 @@ module tk_health_mon_tb;
     local_rst = 1'b1;
     run(16);
     local_rst = 1'b0;
+    first_visit = next_visit(r, start_cycle + 1);
     apply_enable = 1;
     run(2 * SWEEP);
     read_enable = 1;
-    if (rate_pulses - pulses_before != 1)
-      fail($sformatf("readout %0d, reset at visit + %0d: %0d corrections for one flip, last at cycle %0d",
-                     r, offset, rate_pulses - pulses_before, rate_pulse_cycle));
-    else
-      $display("  ok: readout %0d, reset at visit %0d + %0d, one correction at cycle %0d", r, visit,
-               offset, rate_pulse_cycle);
+    expect_one_correction($sformatf("readout %0d, word %0d, reset at visit %0d + %0d", r, s, visit,
+                                    offset), pulses_before, s, first_visit);
   endtask
 
   // Flip one bit of the count word of readout r and end a local reset before its visit. The
-  // first visit after the reset restarts the count and overwrites the word, so nothing counts.
+  // first visit after the reset restarts the count and overwrites the word, and still counts it.
   task automatic fresh_count_ecc(int r);
     int pulses_before;
+    longint first_visit;
     read_enable = 0;
     while (read_busy) step();
     pulses_before = rate_pulses;
     upset_rate(r, 0, 1);
+    rate_singles++;
     apply_enable = 0;
     local_rst = 1'b1;
     run(16);
     local_rst = 1'b0;
+    first_visit = next_visit(r, start_cycle + 1);
     apply_enable = 1;
     run(2 * SWEEP);
     read_enable = 1;
-    if (rate_pulses != pulses_before)
-      fail($sformatf("readout %0d: %0d corrections for a count word restarted after a local reset",
-                     r, rate_pulses - pulses_before));
-    else
-      $display("  ok: readout %0d, count word restarted after a local reset, no correction", r);
+    expect_one_correction($sformatf("readout %0d, count word restarted after a local reset", r),
+                          pulses_before, 0, first_visit);
   endtask
 
   // Flip one bit of word s of readout r before a visit that overwrites the word without using
-  // it, and check that nothing counts, as for the count word after a local reset. The high
-  // time of a readout with a low cycle restarts at 0, and the last count at the end of a
-  // window is replaced by the window count.
+  // it, and check that the flip counts once. The high time of a readout with a low cycle
+  // restarts at 0, and the last count at the end of a window is replaced by the window count.
   task automatic unused_word_ecc(int r, int s);
     int pulses_before;
+    longint visit;
     string word;
     word = (s == 1) ? "last count" : "high time";
     read_enable = 0;
@@ -889,13 +902,17 @@ module tk_health_mon_tb;
     end
     pulses_before = rate_pulses;
     upset_rate(r, s, 1);
+    rate_singles++;
+    visit = next_visit(r, cycle + 1);
+    while (cycle < visit) step();
+    if (s == 1 && !m_window_last)
+      fail($sformatf("readout %0d: the visit at %0d does not end a window", r, visit));
+    if (s == 2 && m_all_high[r])
+      fail($sformatf("readout %0d: no low cycle before the visit at %0d", r, visit));
     run(2 * SWEEP);
     read_enable = 1;
-    if (rate_pulses != pulses_before)
-      fail($sformatf("readout %0d: %0d corrections for a %s word that its visit overwrote unused",
-                     r, rate_pulses - pulses_before, word));
-    else
-      $display("  ok: readout %0d, unused %s word, no correction", r, word);
+    expect_one_correction($sformatf("readout %0d, %s overwritten unused", r, word), pulses_before,
+                          s, visit);
   endtask
 
   // Start a conditioner local reset in cycle v + offset, with v a visit of readout r, and check
@@ -986,11 +1003,15 @@ module tk_health_mon_tb;
     // Run the visits lost to a local reset alone
     if (test_name == "health_rate_reset_ecc") begin
       $display("phase 2: corrected rate words at visits lost to a local reset");
-      lost_visit_ecc(37, 0);
+      lost_visit_ecc(37, 0, 1);
       run(WINDOW_CYCLES);
-      lost_visit_ecc(80, 1);
+      lost_visit_ecc(80, 1, 1);
       run(WINDOW_CYCLES);
-      lost_visit_ecc(150, 2);
+      lost_visit_ecc(150, 2, 1);
+      run(WINDOW_CYCLES);
+      lost_visit_ecc(44, 0, 0);
+      run(WINDOW_CYCLES);
+      lost_visit_ecc(120, 2, 0);
       run(WINDOW_CYCLES);
       $display("phase 3: corrected count words at the first visit after a local reset");
       fresh_count_ecc(61);
@@ -1013,6 +1034,8 @@ module tk_health_mon_tb;
       $display("phase 3: corrected last counts at the last visit of a window");
       unused_word_ecc(140, 1);
       unused_word_ecc(170, 1);
+      $display("rate words corrected %0d for %0d single flips", rate_pulses, rate_singles);
+      if (rate_pulses != rate_singles) fail("corrected rate words disagree with the single flips");
       if (errors == 0) $display("PASS %s", test_name);
       else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
       $finish;
