@@ -516,12 +516,8 @@ module tk_health_mon #(
   // A restart after a local reset or an uncorrectable count marks the window incomplete
   wire add_incomplete = add_cold ? 1'b0 : (count_restart || word_incomplete);
 
-  // Step the stored high time from the register alone. The step is kept because
-  // synthesis otherwise moves the restart select, which comes late from the
-  // fresh flag, ahead of the carry chain.
-  (* keep *)
-  wire [HIGH_W-1:0] word_high_inc;
-  assign word_high_inc = (word_high == HIGH_MAX) ? HIGH_MAX : word_high + 1'b1;
+  // Step the stored high time
+  wire [HIGH_W-1:0] word_high_inc = (word_high == HIGH_MAX) ? HIGH_MAX : word_high + 1'b1;
 
   // An uncorrectable high time restarts from the stuck flag, so it changes no flag
   reg [HIGH_W-1:0] add_high_old;
