@@ -486,10 +486,10 @@ module tk_health_mon #(
   wire high_bad = (word_double[2] || record_stale) && !add_cold;
   wire count_restart = add_fresh_reg || count_bad;
 
-  // Keep the words that the visit corrects and uses, for the count at their write-back. The
-  // first visit after a reset restarts the count, so its count word is not used.
-  wire [2:0] add_used = {!add_cold, !add_cold, !add_fresh_reg} & {3{!record_stale}};
-  wire [2:0] add_corrected = add_used & word_single & ~word_double;
+  // Keep the corrected words for the count at their write-back. Every word read counts, used
+  // or overwritten, so that each upset of a stored word counts once.
+  wire add_counted = !add_cold && !record_stale;
+  wire [2:0] add_corrected = {3{add_counted}} & word_single & ~word_double;
 
   // Add the pre-count to the window count, step the high time. Split the
   // saturating add at the pre-count width, so the low carry only selects the
@@ -516,12 +516,8 @@ module tk_health_mon #(
   // A restart after a local reset or an uncorrectable count marks the window incomplete
   wire add_incomplete = add_cold ? 1'b0 : (count_restart || word_incomplete);
 
-  // Step the stored high time from the register alone. The step is kept because
-  // synthesis otherwise moves the restart select, which comes late from the
-  // fresh flag, ahead of the carry chain.
-  (* keep *)
-  wire [HIGH_W-1:0] word_high_inc;
-  assign word_high_inc = (word_high == HIGH_MAX) ? HIGH_MAX : word_high + 1'b1;
+  // Step the stored high time
+  wire [HIGH_W-1:0] word_high_inc = (word_high == HIGH_MAX) ? HIGH_MAX : word_high + 1'b1;
 
   // An uncorrectable high time restarts from the stuck flag, so it changes no flag
   reg [HIGH_W-1:0] add_high_old;
