@@ -253,7 +253,8 @@ class HealthMonitor:
         Each flip is (cycle, readout, word, coded), where coded is false for a
         flip of a pad bit, which no visit sees. A flip is counted in the
         write-back cycle v + 2 of the first visit v after it that has an effect,
-        unless that visit ignores or overwrites the word.
+        whether that visit uses the word or overwrites it, unless the visit
+        takes the words as after the global reset.
         """
         counted = []
         taken = set()
@@ -272,10 +273,9 @@ class HealthMonitor:
             if visit >= self.end or visit <= SWEEP or not coded:
                 continue
 
-            # First visits after a local reset ignore the words early after the global
-            # reset, and always restart the count word
+            # Skip the first visits of a local reset early after the global reset
             start = self._local_reset_of(visit)
-            if start is not None and (start < SWEEP + 3 or word == COUNT_WORD):
+            if start is not None and start < SWEEP + 3:
                 continue
             counted.append(visit + 2)
         return sorted(counted)

@@ -166,15 +166,28 @@ def test_health():
     # A local reset over the visit at 1029 (cycles 1019 to 1034) moves the count to the visit at 1285
     health = monitor(resets=[1019])
     check("lost visit, high-time word", health.rate_corrections([(873, 5, HIGH_WORD, True)]), [1287])
-    check("lost visit, count word", health.rate_corrections([(873, 5, COUNT_WORD, True)]), [])
+    check("lost visit, count word", health.rate_corrections([(873, 5, COUNT_WORD, True)]), [1287])
 
-    # A local reset at 1100 whose first visit of readout 5 is at 1285
+    # A local reset at 1100 whose first visit of readout 5 is at 1285, which restarts the
+    # count and still counts the corrected word, read from access cycle 1289 on
     health = monitor(resets=[1100])
-    check("count word after local reset", health.rate_corrections([(1200, 5, COUNT_WORD, True)]), [])
+    corrections = health.rate_corrections([(1200, 5, COUNT_WORD, True)])
+    check("count word after local reset", corrections, [1287])
+    check("count word after local reset, access 1288", ecc_count_at(corrections, 1288), 0)
+    check("count word after local reset, access 1289", ecc_count_at(corrections, 1289), 1)
+    both = health.rate_corrections([(1200, 5, COUNT_WORD, True), (1210, 5, LAST_WORD, True)])
+    check("count and last word after local reset", both, [1287, 1287])
+    check("count pad bit after local reset", health.rate_corrections([(1200, 5, COUNT_WORD, False)]), [])
     check("last word after local reset", health.rate_corrections([(1200, 5, LAST_WORD, True)]), [1287])
     check("count word a sweep later", health.rate_corrections([(1456, 5, COUNT_WORD, True)]), [1543])
     health = monitor(resets=[200])
     check("local reset before 259", health.rate_corrections([(230, 5, LAST_WORD, True)]), [])
+
+    # Local resets at 258 and 259 over the visit at 261, whose next visit at 517 is a first visit
+    health = monitor(resets=[258])
+    check("count word, local reset at 258", health.rate_corrections([(300, 5, COUNT_WORD, True)]), [])
+    health = monitor(resets=[259])
+    check("count word, local reset at 259", health.rate_corrections([(300, 5, COUNT_WORD, True)]), [519])
 
     # Conditioner reset at 2000: s low from 2001 to 2017 gives no low cycle
     health = monitor(cond_resets=[2000])
