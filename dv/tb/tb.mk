@@ -189,7 +189,7 @@ $(addprefix test-tb_,$(TB_UPSET_CASES)): test-tb_%: $(BUILD)/model/%.stim
 
 # Single upsets into the persistent counters and neuron state, corrected-error counts and short lows
 TB_STATE_UPSET_CASES := upset_link_counters upset_coinc_period upset_spike_drop upset_membranes \
-	upset_neuron_datapath upset_tmr_mismatch upset_rate_write upset_log_walk upset_rate_ecc \
+	upset_neuron_datapath upset_tmr_mismatch upset_rate_write upset_log_walk upset_rate_ecc upset_rate_ecc_reset \
 	upset_flight_ecc upset_ecc_count stuck_short_lows upset_count_beat upset_count_adjacent
 
 TESTS += $(addprefix tb_,$(TB_STATE_UPSET_CASES))

@@ -4,7 +4,7 @@ from tkmodel import casekit
 from tkmodel import config as C
 from tkmodel import upsetcount as U
 from tkmodel import watchdog as W
-from tkmodel.frontend import ecc_count_at
+from tkmodel.frontend import COUNT_WORD, ecc_count_at
 from tkmodel.model import Model
 
 HM_FAST = [(C.HM_WINDOW, 16), (C.HM_HOT_ON, 20), (C.HM_HOT_OFF, 10), (C.HM_STUCK, 2048)]
@@ -322,6 +322,71 @@ def upset_rate_ecc(stim):
 upset_rate_ecc.seed = 284
 
 
+def _count_seed(base):
+    """First seed from base whose flip of a rate record lands on a coded bit of the count word."""
+    seed = base
+    while _rate_flip(seed) != (COUNT_WORD, True):
+        seed += 1
+    return seed
+
+
+def upset_rate_ecc_reset(stim):
+    """Count words flipped before HEALTH local resets, each counted once at the next visit that rewrites it."""
+    origin, gen = _start(stim, words=[(C.WD_TIMEOUT + 4 * W.HEALTH, 512)])
+    last = casekit.mix(gen, origin + 200, 20, 400, charged_every=3, jitter=60)
+
+    # Count words of four readouts at plain visits
+    sweep = origin // 256 + 4
+    plan = [(sweep * 256 + readout + 128, readout) for readout in (17, 77, 150, 180)]
+    reads = [sweep * 256 + 256 + 200]
+
+    # Two monitor resets from cycle 100 of a sweep, the first after a flip of the count word of 140,
+    # whose next visit is its first after the reset, the second after a flip of that of 108, whose
+    # next visit the reset leaves without effect. The testbench reads HM_STATUS in the first cycle
+    # after each reset, and that read waits for the monitor's memory past s + 259. The bus is
+    # therefore left unbounded over the reset, and the count is read before it and 420 cycles after.
+    starts = []
+    for readout in (140, 108):
+        sweep += 4
+        start = _force_reset(stim, W.HEALTH, sweep * 256 + 100 - 512)
+        if start != sweep * 256 + 100:
+            raise SystemExit("upset_rate_ecc_reset: monitor reset at %d, %d planned" % (start, sweep * 256 + 100))
+        starts.append(start)
+        plan.append((sweep * 256 + readout - 128, readout))
+        reads += [start - 40, start + 16 + 420]
+        stim.apb_bound(start - 20, 0)
+        stim.apb_bound(start + 16 + 430, ACCESS_BOUND)
+
+    # The count word of 140 once more at a plain visit, read in the first access cycle with it
+    sweep += 3
+    plan.append((sweep * 256 + 140 - 128, 140))
+    reads.append(sweep * 256 + 140 + 3)
+
+    flips = []
+    for k, (cycle, readout) in enumerate(plan):
+        seed = _count_seed(3501 + 20 * k)
+        stim.upset_at(cycle, "%s@%d" % (RATE_WORDS, readout), seed)
+        flips.append((cycle, readout) + _rate_flip(seed))
+    stim.note("monitor resets at %s, count word flips at %s" % (starts, [cycle for cycle, *_ in flips]))
+
+    # Every read and the end count from the model
+    corrections = _rate_reads(stim, flips, sorted(reads))
+    stim.note("corrections at %s" % corrections)
+    if len(corrections) != len(flips):
+        raise SystemExit("upset_rate_ecc_reset: %d of %d flips counted" % (len(corrections), len(flips)))
+    stim.extra_exp += ["reg %04X %X FFFFFFFF" % (RATE_ECC_COUNT, len(corrections))]
+    stim.extra_exp += ["reg %04X 0 FFFF003F" % C.MASKLOG_STATUS]
+
+    def post(model):
+        stim.extra_exp += model.watchdog.lines(model)
+
+    stim.post = post
+    casekit.finish(stim, max(last, reads[-1] + 1000))
+
+
+upset_rate_ecc_reset.seed = 288
+
+
 def upset_flight_ecc(stim):
     """Every in-flight slot flipped once while three events wait at the longest latency, each counted once."""
     origin, gen = _start(stim, words=[(C.LATENCY, 255)])
@@ -416,6 +481,7 @@ CASES = {
     "upset_rate_write": upset_rate_write,
     "upset_log_walk": upset_log_walk,
     "upset_rate_ecc": upset_rate_ecc,
+    "upset_rate_ecc_reset": upset_rate_ecc_reset,
     "upset_flight_ecc": upset_flight_ecc,
     "upset_ecc_count": upset_ecc_count,
 }
