@@ -284,8 +284,8 @@ finding is open and stands in the known issues.
    * - 36
      - The first visit after a HEALTH local reset restarts the window count and does not use the stored count word, yet a corrected count word is counted in RATE_ECC_COUNT. The specification exempts only the words of the first visits after the global reset, so it does not say whether this correction counts.
      - Low
-     - Corrected memory errors leaves the count word of the first visit after a local reset uncounted, because that visit overwrites it without using it, and the monitor follows.
-     - health_rate_reset_ecc (one flip of a count word before the first visit after a local reset, no correction)
+     - Replaced by row 39. The count word at the first visit after a local reset counts once, at the write-back of that visit.
+     - health_rate_reset_ecc (count words flipped before the first visit after a local reset and before visits that a reset leaves without effect, one correction each at v + 2), tb_upset_rate_ecc_reset
    * - 37
      - A COND local reset clears the synchronizers, so every readout reads low for the reset and two more cycles. That low restarts the high time of every stuck-high readout, its stuck flag clears at the next visit, and the next mask update removes its auto-mask until the high time reaches HM_STUCK again (9,600 cycles at the reset value). With HM_DEAD_ON at its reset value of 0 nothing else keeps the readout masked, and in AND mode its tile then has no veto. Row 22 removed the same effect for a HEALTH local reset.
      - Medium
@@ -336,8 +336,8 @@ old one (4,261 of 4,261 cells), and ``make synth`` gives the counters unit
    * - 39
      - RATE_ECC_COUNT counts only the words that a visit uses, and the count word at the first visit after a local reset is left out because that visit overwrites it unused. Two other words are overwritten unused and still count: the high time of a readout with a low cycle since its last visit, which restarts at 0, and the last count at the last visit of a window, which the window count replaces. One flipped bit in either counts one correction.
      - Low
-     - Open. The monitor with both words left out passes this test and fails health_mon, which expects every corrected last count and high time to count. The specification must name the words that count: either the high time and last count count at every visit after the first ones after the global reset, or every corrected word that a visit writes back counts, the count word after a local reset included, which keeps RATE_ECC_COUNT an upset rate. The expectations of this test then follow the text.
-     - health_rate_unused_ecc (high times of two readouts with low cycles, last counts of two readouts at a window end), see known issues
+     - Corrected memory errors counts every rate word that a visit reads with a single-bit error, whether the visit uses it or overwrites it, the count word at the first visit after a local reset included. Each single upset of a stored word counts once, at the write-back of the first visit after it that takes effect, and the monitor and the model follow.
+     - health_rate_unused_ecc (high times of two readouts with low cycles, last counts of two readouts at a window end, one correction each at v + 2), health_rate_reset_ecc, tb_upset_rate_ecc_reset (count words flipped before a HEALTH local reset and before a visit that a reset leaves without effect, RATE_ECC_COUNT against the model)
 
 Review before release
 ---------------------

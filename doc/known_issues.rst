@@ -11,7 +11,6 @@ single-upset bar of the requirements.
 Open before release
 -------------------
 
-- ``health_rate_unused_ecc`` fails (design review row 39). Corrected memory errors counts in RATE_ECC_COUNT only the rate words that a visit uses, and leaves out the count word at the first visit after a local reset because that visit overwrites it. The monitor still counts a corrected high time of a readout with a low cycle, which the visit restarts at 0, and a corrected last count at the last visit of a window, which the window count replaces. A copy of the monitor that leaves both words out passes this test and fails ``health_mon``, which expects them to count, so the specification must name the words that count and the test will follow it.
 - CI misses its 60-minute limit on 2 cores. A ``.ci/run`` of commit f648897 in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` passed in 6,027 s, about 100 minutes, while other work used the other six cores of the machine. It spent 1,868 s on the simulator builds, 102 s of lint and 226 s of proofs beside the tests, 2,826 s on the tests (188 passed), 11 s on the coverage report and 1,318 s on the mutants. Later commits add 16 tests, which bring the count to 204. A ``.ci/run`` of commit a7747c8, with 203 of them, passed in 2,947 s under ``taskset -c 0-3,7`` (5 cores), against the aim of 30 minutes on 8 cores, while the long runs used three other cores. No 8-core run was timed. The builds and tests alone take over 4,600 s on 2 cores, so build options and scheduling cannot bring the run under 60 minutes. That needs fewer simulator builds or shorter cases. The cuts made so far are a simulator without forced triplet copies, shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, lint and the proofs beside the tests, no coverage points on the constant-selected unpacking line of ``tk_cfg_active.v`` (72,510 to 49,820 points in the top-level simulator), unit simulators compiled without optimization where that lowers their build and run time together, mutant copies built without coverage with the longest proof first, the tests started in the order of their 2-core times, and the coverage exclusions written once per ``make test``. With these the 30 mutant rows took 1,466 s of wall time on 2 cores (``python3 dv/mutants/mutants.py run --ci --jobs 2``, a quarter of the limit), of which the proof of M45 took 537 s in one slot. Tried and not taken: the health monitor and coincidence unit simulators at ``-O0``, whose builds took about half the CPU time while ``health_mon`` ran 8.5 times as long and ``coinc_directed`` over 5.7 times, and mutant copies compiled file by file, which found no more C++ in the compiler cache. Not yet tried: one configuration unit simulator for all its tests instead of two full builds (the testbench would have to turn the triplet checker off at run time for ``cfg_crc_fault`` and ``cfg_stuck``). The top-level build has no long serial part to split. In the ``make tb-build`` step of a 2-core ``.ci/run`` of commit dc934f4, on 2 cores of the shared machine under load, it took 1,133 s, of which Verilator's own run took 144 s on one core and the C++ compile and link 978 s on both, with only the final link (about 70 s) on one core again.
 
 Design
