@@ -11,7 +11,8 @@ set_clock_uncertainty -setup 1.25 [get_clocks clk]
 # Time tag
 # Synthesis builds the time tag's 28-bit sums and compares as ripple chains,
 # because its own estimate has them meet the clock, and the reports then find
-# them about 0.7 ns short of it. Build the paths into its registers for 2.00 ns
-# less, so that their carries get a wider network. synth.tcl drops this margin
-# again before the reports.
-set_path_margin 2.0 -to [get_cells {u_counters.u_timetag.u_*.copy*}]
+# them about 0.7 ns short of it. Limit the paths into its registers to 2.00 ns
+# under the period, so that their carries get a wider network. The setup
+# uncertainty above still counts against the limit. synth.tcl drops it again
+# before the reports.
+set_max_delay 8.42 -to [get_cells {u_counters.u_timetag.u_*.copy*}]
