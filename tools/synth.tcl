@@ -68,7 +68,7 @@ puts "synth: synthesizing $top with the margin of [file tail $margin_sdc]"
 synthesize -removed $out_dir/removed.rpt
 write_netlist $netlist
 
-# Drop the build-only path margin of the time tag, which read_sdc keeps
+# Drop the build-only delay limit of the time tag, which read_sdc keeps
 unset_path_exceptions -to [get_cells {u_counters.u_timetag.u_*.copy*}]
 read_sdc $sdc_file
 
