@@ -9,7 +9,7 @@ set_clock_uncertainty -hold 0.10 [get_clocks clk]
 # The same constraints serve the top and each unit laid out alone. The reset is
 # asynchronous only at the top, where it enters the reset synchronizer. Inside a
 # unit it comes from that synchronizer and is timed like any other input.
-set async_names {readout_i[*] pps_i busy_i}
+set async_names {readout_i* pps_i busy_i}
 if {![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) eq "tk_top"} {
     lappend async_names rst_n
 }
