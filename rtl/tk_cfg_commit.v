@@ -186,12 +186,9 @@ module tk_cfg_commit #(
       .mismatch_o(unused_mismatch_status)
   );
 
-  // Extend the time base by counting its wraps. The step is kept because
-  // synthesis otherwise feeds the wrap compare into the carry chain.
+  // Extend the time base by counting its wraps
   wire timebase_wrap = (timebase_i == {TW{1'b1}});
-  (* keep *)
-  wire [TW-1:0] elapsed_high_plus_one;
-  assign elapsed_high_plus_one = elapsed_high_q + 1'b1;
+  wire [TW-1:0] elapsed_high_plus_one = elapsed_high_q + 1'b1;
 
   tk_tmr_reg #(
       .WIDTH(TW)

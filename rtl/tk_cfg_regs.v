@@ -401,45 +401,10 @@ module tk_cfg_regs #(
     endcase
   end
 
-  // Neural ECC totals over both layers. Each total is added in two kept halves,
-  // the upper one with and without the carry, because the layer counts come in
-  // through ports late in the cycle, which leaves too little time for one 16-bit
-  // carry chain and the read select.
-  localparam NN_HALF_W = `TK_SMALL_CNT_W / 2;
+  // Neural ECC totals over both layers
+  wire [15:0] nn_corrected = l1_corrected_i + l2_corrected_i;
+  wire [15:0] nn_uncorrectable = l1_uncorrectable_i + l2_uncorrectable_i;
 
-  (* keep *)
-  wire [  NN_HALF_W:0] nn_corrected_low;
-  (* keep *)
-  wire [NN_HALF_W-1:0] nn_corrected_high;
-  (* keep *)
-  wire [NN_HALF_W-1:0] nn_corrected_high_carry;
-  (* keep *)
-  wire [  NN_HALF_W:0] nn_uncorrectable_low;
-  (* keep *)
-  wire [NN_HALF_W-1:0] nn_uncorrectable_high;
-  (* keep *)
-  wire [NN_HALF_W-1:0] nn_uncorrectable_high_carry;
-
-  assign nn_corrected_low = {1'b0, l1_corrected_i[NN_HALF_W-1:0]} +
-      {1'b0, l2_corrected_i[NN_HALF_W-1:0]};
-  assign nn_corrected_high = l1_corrected_i[15:NN_HALF_W] + l2_corrected_i[15:NN_HALF_W];
-  assign nn_corrected_high_carry =
-      l1_corrected_i[15:NN_HALF_W] + l2_corrected_i[15:NN_HALF_W] + 1'b1;
-  assign nn_uncorrectable_low = {1'b0, l1_uncorrectable_i[NN_HALF_W-1:0]} +
-      {1'b0, l2_uncorrectable_i[NN_HALF_W-1:0]};
-  assign nn_uncorrectable_high = l1_uncorrectable_i[15:NN_HALF_W] +
-      l2_uncorrectable_i[15:NN_HALF_W];
-  assign nn_uncorrectable_high_carry =
-      l1_uncorrectable_i[15:NN_HALF_W] + l2_uncorrectable_i[15:NN_HALF_W] + 1'b1;
-
-  wire [15:0] nn_corrected = {
-    nn_corrected_low[NN_HALF_W] ? nn_corrected_high_carry : nn_corrected_high,
-    nn_corrected_low[NN_HALF_W-1:0]
-  };
-  wire [15:0] nn_uncorrectable = {
-    nn_uncorrectable_low[NN_HALF_W] ? nn_uncorrectable_high_carry : nn_uncorrectable_high,
-    nn_uncorrectable_low[NN_HALF_W-1:0]
-  };
   wire [15:0] core_invalid = {{(16 - N_CORES) {1'b0}}, l1_invalid_i};
   wire [15:0] out_invalid = {{(16 - N_OUT) {1'b0}}, l2_invalid_i};
 

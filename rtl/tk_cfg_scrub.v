@@ -135,11 +135,8 @@ module tk_cfg_scrub #(
   wire stale_now = stale_q | host_hit;
   wire [IW-1:0] index_next = (index_q == LAST_WORD) ? {IW{1'b0}} : index_q + 1'b1;
 
-  // Step the counts from the registers alone. The sums are kept because
-  // synthesis otherwise folds the late port grant into the carry chains.
-  (* keep *)
+  // Step the counts
   wire [CW-1:0] corrected_plus_one = corrected_q + 1'b1;
-  (* keep *)
   wire [CW-1:0] uncorrectable_plus_one = uncorrectable_q + 1'b1;
 
   assign read_go = st_read & ~local_rst_i & ~init_busy_i & ~port_busy_i;

@@ -116,11 +116,9 @@ module tk_cfg_shadow #(
       .code_o(dec_code)
   );
 
-  // Keep two copies of the uncorrectable flag and report only when they agree,
+  // Hold two copies of the uncorrectable flag and report only when they agree,
   // because this flag raises a fault and a safe load on its own
-  (* keep *)
   reg double_reg;
-  (* keep *)
   reg double_copy_reg;
 
   always @(posedge clk) begin
