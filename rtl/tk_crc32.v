@@ -24,32 +24,20 @@ module tk_crc32 (
 
   wire [31:0] sum = crc_i ^ data_i;
 
-  // XOR each output bit over a balanced tree of 32 leaves. The tree nodes are
-  // kept, because synthesis otherwise chains them into one slow line.
+  // XOR into each output bit the input bits whose image reaches it
   genvar row;
   genvar node;
 
   generate
     for (row = 0; row < 32; row = row + 1) begin : g_row
-      (* keep *)
-      wire [62:0] tree;
+      wire [31:0] taps;
 
-      // Take the input bits whose image reaches this output bit
-      for (node = 0; node < 32; node = node + 1) begin : g_leaf
+      for (node = 0; node < 32; node = node + 1) begin : g_tap
         localparam [31:0] IMAGE = shift_word(32'h0000_0001 << node);
-        if (IMAGE[row]) begin : g_used
-          assign tree[31+node] = sum[node];
-        end else begin : g_unused
-          assign tree[31+node] = 1'b0;
-        end
+        assign taps[node] = IMAGE[row];
       end
 
-      // Join the leaves pairwise up to the root
-      for (node = 0; node < 31; node = node + 1) begin : g_node
-        assign tree[node] = tree[2*node+1] ^ tree[2*node+2];
-      end
-
-      assign crc_o[row] = tree[0];
+      assign crc_o[row] = ^(sum & taps);
     end
   endgenerate
 
