@@ -11,52 +11,64 @@ module tk_counters_count #(
     output mismatch_o
 );
 
-  localparam HIGH_W = WIDTH - INC_W;
-  localparam CHUNK_W = 8;
-  localparam CHUNKS = (HIGH_W + CHUNK_W - 1) / CHUNK_W;
-  localparam PAD_W = CHUNKS * CHUNK_W - HIGH_W;
+  // Counters up to this width add in one carry chain
+  localparam LOW_W = 16;
+  localparam HIGH_W = WIDTH - LOW_W;
+  localparam PART_W = HIGH_W / 2;
+
+  wire [WIDTH-1:0] count_next;
+  wire count_mismatch;
+  wire [1:0] up_mismatch;
 
   generate
-    if (CHUNKS < 2 || PAD_W < 1) begin : g_bad_width
-      $error("tk_counters_count needs WIDTH - INC_W from 9 to 8 * n - 1");
+    if (WIDTH <= LOW_W) begin : g_whole
+      assign count_next = count_o + {{(WIDTH - INC_W) {1'b0}}, inc_i};
+      assign up_mismatch = 2'b00;
+    end else begin : g_split
+      if (INC_W > LOW_W - 3) begin : g_bad_width
+        $error("tk_counters_count needs INC_W up to 13 above 16 bits");
+      end
+
+      // Add the increment into the low part
+      wire [LOW_W:0] low_sum = {1'b0, count_o[LOW_W-1:0]} + {{(LOW_W + 1 - INC_W) {1'b0}}, inc_i};
+      wire carry = low_sum[LOW_W];
+
+      // Take the high part plus one from registers, because one carry chain over
+      // the whole counter misses the clock. The sum is built over two cycles with
+      // a registered carry between its halves, from the count alone, so it lags a
+      // change of the high part by two cycles. That is safe because the low part
+      // needs more than three cycles to carry again (INC_W <= 13).
+      wire [HIGH_W-1:0] high = count_o[WIDTH-1:LOW_W];
+      wire [PART_W:0] part_up;
+      wire [HIGH_W-1:0] high_up;
+
+      assign count_next = {carry ? high_up : high, low_sum[LOW_W-1:0]};
+
+      tk_tmr_reg #(
+          .WIDTH      (PART_W + 1),
+          .RESET_VALUE({{PART_W{1'b0}}, 1'b1})
+      ) u_part_up (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .load_i    (1'b1),
+          .d_i       ({1'b0, high[PART_W-1:0]} + 1'b1),
+          .q_o       (part_up),
+          .mismatch_o(up_mismatch[0])
+      );
+
+      tk_tmr_reg #(
+          .WIDTH      (HIGH_W),
+          .RESET_VALUE({{(HIGH_W - 1) {1'b0}}, 1'b1})
+      ) u_high_up (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .load_i    (1'b1),
+          .d_i       ({high[HIGH_W-1:PART_W] + part_up[PART_W], part_up[PART_W-1:0]}),
+          .q_o       (high_up),
+          .mismatch_o(up_mismatch[1])
+      );
     end
   endgenerate
-
-  // Add the increment into the low bits
-  wire [INC_W:0] low_sum = {1'b0, count_o[INC_W-1:0]} + {1'b0, inc_i};
-  wire carry = low_sum[INC_W];
-
-  // Step the high bits in chunks of eight. Each chunk flags all ones and
-  // precomputes its own increment from the register, so the late carry only
-  // gates a short AND of chunk flags and a select. The nets are kept because
-  // synthesis otherwise folds them back into one ripple chain behind the carry.
-  wire [CHUNKS*CHUNK_W-1:0] high = {{PAD_W{1'b0}}, count_o[WIDTH-1:INC_W]};
-  (* keep *)
-  wire [CHUNKS-2:0] chunk_full;
-  (* keep *)
-  wire [CHUNKS*CHUNK_W-1:0] chunk_plus_one;
-  wire [CHUNKS-1:0] chunk_step;
-  wire [CHUNKS*CHUNK_W-1:0] high_next;
-
-  genvar j;
-
-  generate
-    for (j = 0; j < CHUNKS; j = j + 1) begin : g_chunk
-      if (j < CHUNKS - 1) begin : g_full
-        assign chunk_full[j] = &high[j*CHUNK_W+:CHUNK_W];
-      end
-      assign chunk_plus_one[j*CHUNK_W+:CHUNK_W] = high[j*CHUNK_W+:CHUNK_W] + 1'b1;
-      if (j == 0) begin : g_first
-        assign chunk_step[j] = carry;
-      end else begin : g_next
-        assign chunk_step[j] = carry & (&chunk_full[j-1:0]);
-      end
-      assign high_next[j*CHUNK_W+:CHUNK_W] =
-          chunk_step[j] ? chunk_plus_one[j*CHUNK_W+:CHUNK_W] : high[j*CHUNK_W+:CHUNK_W];
-    end
-  endgenerate
-
-  wire unused_pad = ^high_next[CHUNKS*CHUNK_W-1:HIGH_W];
 
   tk_tmr_reg #(
       .WIDTH(WIDTH)
@@ -64,9 +76,11 @@ module tk_counters_count #(
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       ({high_next[HIGH_W-1:0], low_sum[INC_W-1:0]}),
+      .d_i       (count_next),
       .q_o       (count_o),
-      .mismatch_o(mismatch_o)
+      .mismatch_o(count_mismatch)
   );
+
+  assign mismatch_o = count_mismatch | (|up_mismatch);
 
 endmodule
