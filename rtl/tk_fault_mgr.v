@@ -114,22 +114,6 @@ module tk_fault_mgr (
   wire [SERVE_W-1:0] serve_q;
   wire [1:0] state_mismatch;
 
-  // Add one through a log-depth carry
-  function automatic [31:0] plus_one(input [31:0] a);
-    reg [31:0] ones;
-    integer step;
-    integer i;
-    begin
-      ones = a;
-      for (step = 1; step < 32; step = step * 2) begin
-        for (i = 31; i >= step; i = i - 1) begin
-          ones[i] = ones[i] & ones[i-step];
-        end
-      end
-      plus_one = a ^ {ones[30:0], 1'b1};
-    end
-  endfunction
-
   // Count the bits of one word per watched unit as a balanced tree
   function automatic [3:0] ones_of_units(input [NU-1:0] bits);
     reg [1:0] pair0;
@@ -348,12 +332,8 @@ module tk_fault_mgr (
   wire [HIGH_W-1:0] resets_high_up = up_q[HIGH_W+1+:HIGH_W];
   wire resets_carry_q = up_q[2*HIGH_W+1];
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the carry fills only the counter width
-  wire [31:0] drop_high_up_inc = plus_one({{(32 - HIGH_W) {1'b0}}, drop_high_up});
-  wire [31:0] resets_high_up_inc = plus_one({{(32 - HIGH_W) {1'b0}}, resets_high_up});
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [HIGH_W-1:0] drop_high_up_next = drop_carry_q ? drop_high_up_inc[HIGH_W-1:0] : drop_high_up;
-  wire [HIGH_W-1:0] resets_high_up_next = resets_carry_q ? resets_high_up_inc[HIGH_W-1:0] : resets_high_up;
+  wire [HIGH_W-1:0] drop_high_up_next = drop_carry_q ? drop_high_up + 1'b1 : drop_high_up;
+  wire [HIGH_W-1:0] resets_high_up_next = resets_carry_q ? resets_high_up + 1'b1 : resets_high_up;
 
   // Add the drops, saturating
   wire [LOW_W:0] drop_low_early = {1'b0, drop_count[LOW_W-1:0]} + {4'b0000, drop_early};
@@ -398,70 +378,40 @@ module tk_fault_mgr (
 
   // Free-running window timer, held as the timer plus one beside a flag that the
   // timer reads zero, so a new period starts from a flop
-  localparam CHUNK_W = 8;
-  localparam CHUNKS = WIN_W / CHUNK_W;
-
-  generate
-    if (CHUNKS * CHUNK_W != WIN_W) begin : g_bad_window
-      $error("tk_fault_mgr needs a WD_WINDOW width that is a multiple of 8");
-    end
-  endgenerate
-
   wire [WIN_W:0] timer_q;
   wire timer_mismatch;
   wire period_start = timer_q[WIN_W];
   wire [WIN_W-1:0] timer_up = timer_q[WIN_W-1:0];
 
-  // Compare and step the timer in chunks of eight bits. The chunk results are
-  // kept, because synthesis otherwise trades the short tree for one ripple chain
-  // through every bit that misses the clock.
-  (* keep *)
-  wire [CHUNKS-1:0] chunk_above;
-  (* keep *)
-  wire [CHUNKS-1:1] chunk_equal;
-  (* keep *)
-  wire [CHUNKS-1:0] chunk_full;
-  (* keep *)
-  wire [WIN_W-1:0] chunk_plus_one;
-  reg timer_wrap;
-  reg [WIN_W-1:0] timer_inc;
-  reg carry_in;
-  integer chunk;
+  // Step the low half of the timer, and take the high half plus one from a
+  // register loaded from the timer alone, because one carry chain over the whole
+  // timer misses the clock. The register lags a change of the high half by a
+  // cycle, which is safe because the low half is then at most 1 and needs
+  // thousands of steps to carry again.
+  localparam TIMER_LOW_W = WIN_W / 2;
+  localparam TIMER_HIGH_W = WIN_W - TIMER_LOW_W;
 
-  genvar c;
-  generate
-    for (c = 0; c < CHUNKS; c = c + 1) begin : g_timer_chunk
-      wire [CHUNK_W-1:0] up_part = timer_up[c*CHUNK_W+:CHUNK_W];
-      wire [CHUNK_W-1:0] window_part = cfg_window_i[c*CHUNK_W+:CHUNK_W];
+  wire [TIMER_LOW_W:0] timer_low_sum = {1'b0, timer_up[TIMER_LOW_W-1:0]} + 1'b1;
+  wire [TIMER_HIGH_W-1:0] timer_high = timer_up[WIN_W-1:TIMER_LOW_W];
+  wire [TIMER_HIGH_W-1:0] timer_high_up;
+  wire timer_high_up_mismatch;
+  wire [TIMER_HIGH_W-1:0] timer_high_next = timer_low_sum[TIMER_LOW_W] ? timer_high_up : timer_high;
+  wire [WIN_W-1:0] timer_inc = {timer_high_next, timer_low_sum[TIMER_LOW_W-1:0]};
 
-      // The lowest chunk also wraps on equal, so it gives at-least
-      if (c == 0) begin : g_low
-        assign chunk_above[c] = up_part >= window_part;
-      end else begin : g_high
-        assign chunk_above[c] = up_part > window_part;
-        assign chunk_equal[c] = up_part == window_part;
-      end
-      assign chunk_full[c] = &up_part;
-      assign chunk_plus_one[c*CHUNK_W+:CHUNK_W] = up_part + 1'b1;
-    end
-  endgenerate
+  tk_tmr_reg #(
+      .WIDTH      (TIMER_HIGH_W),
+      .RESET_VALUE({{(TIMER_HIGH_W - 1) {1'b0}}, 1'b1})
+  ) u_timer_high_up (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       (timer_high + 1'b1),
+      .q_o       (timer_high_up),
+      .mismatch_o(timer_high_up_mismatch)
+  );
 
-  // Wrap when the timer plus one reaches the window, and carry through full chunks
-  always @* begin
-    timer_wrap = chunk_above[0];
-    carry_in   = 1'b1;
-    timer_inc  = timer_up;
-    for (chunk = 1; chunk < CHUNKS; chunk = chunk + 1) begin
-      timer_wrap = chunk_above[chunk] | (chunk_equal[chunk] & timer_wrap);
-    end
-    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
-      if (carry_in) begin
-        timer_inc[chunk*CHUNK_W+:CHUNK_W] = chunk_plus_one[chunk*CHUNK_W+:CHUNK_W];
-      end
-      carry_in = carry_in & chunk_full[chunk];
-    end
-  end
-
+  // Wrap when the timer plus one reaches the window
+  wire timer_wrap = timer_up >= cfg_window_i;
   wire [WIN_W-1:0] timer_up_next = timer_wrap ? {{(WIN_W - 1) {1'b0}}, 1'b1} : timer_inc;
 
   tk_tmr_reg #(
@@ -514,6 +464,7 @@ module tk_fault_mgr (
   // Log entries are coded words, whose corrections are counted apart.
   wire flag_mismatch;
   wire mismatch_any = |watch_mismatch || |state_mismatch || up_mismatch || timer_mismatch ||
+      timer_high_up_mismatch ||
       log_mismatch || flag_mismatch;
 
   tk_tmr_reg #(
