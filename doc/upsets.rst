@@ -224,6 +224,14 @@ SPIKE_OVERFLOW by the weight of that bit, whatever the drops of the cycle were.
 That is up to 256 in the count stage, 16 in a group stage and 1 in the flag
 stage.
 
+A counter wider than 16 bits adds its increment into the low 16 bits and, on
+their carry, takes its high part plus one from two triplets of its own
+(``u_part_up`` and ``u_high_up`` under each counter), which are rebuilt from
+the voted count in every cycle. The window timer of the fault manager takes its
+high half plus one the same way (``u_fault_mgr.u_timer_high_up``). A flipped
+copy is outvoted and replaced at the next clock edge, and its mismatch counts
+in UPSET_COUNT of the unit like that of the count itself.
+
 The flag counted in TMR_MISMATCH takes the disagreement of every triplet of
 the counters unit, the heartbeat included, and counts its own disagreement as
 that of any other counter triplet. An upset of one copy of any of them
