@@ -56,7 +56,7 @@ Implementation
 - Synthesis builds an adder or incrementer written with ``+`` as a ripple chain of about 0.3 ns a bit at the slow corner wherever its own estimate lets it, so wide sums needed a register stage or a setting. Counters over 16 bits take their high part plus one from triplets built over two cycles, and so does the fault manager's window timer. The paths into the time tag's triplets are built with a 2.00 ns tighter limit (``set_max_delay`` in ``syn/synth_margin.sdc``), which the synthesis script drops before the reports. That limit names the time tag's registers, so it must follow a rename. Without it the counters unit missed the clock by 0.72 ns in ``make synth``.
 - The neuron update keeps one net with a ``keep`` attribute (``sum_leaked`` in ``tk_neuron_update.v``), because synthesis otherwise moves the membrane clear onto the adder operand and layer 1 missed the clock by 0.87 ns and layer 2 by 1.24 ns in ``make synth``. The triplicated register keeps its three copies the same way, because synthesis merges equal registers.
 - The fault manager compares the timeouts of a cycle with the room left in the low bits of WD_RESETS by halves (``enough_units`` in ``tk_fault_mgr.v``), a threshold compare written out for timing with ``+``, ``>=`` and ``==`` on the halves. It was kept as it is.
-- The double-error flag pair of the shadow set has no ``keep`` attribute, and the synthesis check counts only the copies of the triplicated register, so a synthesis that merged the pair would go unnoticed until ``make gates``.
+- The double-error flag pair of the shadow set has no ``keep`` attribute, and the synthesis check counts only the copies of the triplicated register, so a synthesis that merged the pair would pass ``make synth`` unnoticed.
 - The slack that ``make synth`` reports is timed before placement at ideal clocks with wires taken from the die area, which differs path by path from the estimate that synthesis builds for. The synthesis margin of ``syn/synth_margin.sdc`` covers that difference, and a unit's figure can still move by a few tenths of a nanosecond when other RTL changes.
 - tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. These counts were taken by ``make unit-sizes`` on commit fa3d561, before the hardening, and were not taken again, so it is not known whether tk_counters (34,419 then) and tk_trigger (23,726) are still under the limit. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
 - In ``make pnr`` on the RTL of commit 95a669f, tk_cfg (0.199 ns) ends with hold slack at the fast corner under the 0.2 ns margin, though not negative, because the extracted wires take back up to about 0.1 ns of what hold repair aims at (0.3 ns).
