@@ -15,4 +15,4 @@ set_clock_uncertainty -setup 1.25 [get_clocks clk]
 # under the period, so that their carries get a wider network. The setup
 # uncertainty above still counts against the limit. synth.tcl drops it again
 # before the reports.
-set_max_delay 8.42 -to [get_cells {u_counters.u_timetag.u_*.copy*}]
+set_max_delay 8.42 -to [get_cells {u_counters.u_timetag.u_*.copy* u_counters.u_timetag.step_*}]
