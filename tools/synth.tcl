@@ -69,7 +69,7 @@ synthesize -removed $out_dir/removed.rpt
 write_netlist $netlist
 
 # Drop the build-only delay limit of the time tag, which read_sdc keeps
-unset_path_exceptions -to [get_cells {u_counters.u_timetag.u_*.copy*}]
+unset_path_exceptions -to [get_cells {u_counters.u_timetag.u_*.copy* u_counters.u_timetag.step_*}]
 read_sdc $sdc_file
 
 # Write the reports
