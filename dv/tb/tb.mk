@@ -79,6 +79,14 @@ $(addprefix test-tb_,$(TB_CASES)): test-tb_%: $(BUILD)/model/%.stim
 test-tb_global_reset: $(BUILD)/model/smoke.stim
 	@$(call tb_run,tb_global_reset,smoke,+global_reset_at=3000)
 
+# Global reset during a host commit, with a shadow read and a message held over it,
+# and a shadow write in the first cycle after it. The cycle is fixed by the case.
+TESTS += tb_global_reset_mid
+PREBUILD += $(BUILD)/model/global_reset_mid.stim
+
+test-tb_global_reset_mid: $(BUILD)/model/global_reset_mid.stim
+	@$(call tb_run,tb_global_reset_mid,global_reset_mid,+global_reset_at=3800)
+
 # Upsets every 250 cycles into triplets and weight words during the neural case, whose
 # expectations are exact, and the full two million cycles under test-long
 test-tb_upset: $(BUILD)/model/neural.stim
@@ -132,7 +140,7 @@ $(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus): test-tb_%_icarus: $(TB_I
 	echo "tb: tb_$*_icarus ran for $$(( $$(date +%s) - start )) s"; exit $$rc
 
 .PHONY: $(addprefix test-tb_,$(TB_CASES)) $(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus) \
-	test-tb_global_reset test-tb_upset
+	test-tb_global_reset test-tb_global_reset_mid test-tb_upset
 
 # Watchdog, local resets and safe mode
 

@@ -65,15 +65,26 @@ function integer apb_push(input write, input [15:0] addr, input [31:0] data, inp
   end
 endfunction
 
-task apb_reset_queue;
+// Drop the queue at a global reset and leave a started transfer on the pins
+task apb_drop_queue;
   begin
     apb_next_ready = -1;
     apb_head = apb_tail;
-    apb_state = APB_IDLE;
     apb_pri_valid = 1'b0;
     apb_pri_active = 1'b0;
-    s_apb_psel <= 1'b0;
-    s_apb_penable <= 1'b0;
+  end
+endtask
+
+// Hold a transfer on the pins until the reset takes it. A setup phase still moves on
+// to its access phase, and a transfer that the slave completes is ended.
+task apb_hold_pins;
+  begin
+    if (s_apb_psel && s_apb_penable && s_apb_pready === 1'b1) begin
+      s_apb_psel <= 1'b0;
+      s_apb_penable <= 1'b0;
+    end else if (s_apb_psel && !s_apb_penable) begin
+      s_apb_penable <= 1'b1;
+    end
   end
 endtask
 

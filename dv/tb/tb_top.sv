@@ -199,6 +199,7 @@ module tb;
   integer snap_write_end[0:1];
 
   // Global reset checks
+  localparam INIT_CYCLES = 455;
   integer global_reset_at;
   integer pass_number;
 
@@ -516,6 +517,9 @@ module tb;
       if (s_apb_pready === 1'bx && s_apb_psel) begin
         tb_fail($sformatf("PREADY unknown in cycle %0d", cyc));
       end
+      if (accepts_seen == 0 && m_axis_tvalid === 1'b1) begin
+        tb_fail($sformatf("TVALID high in cycle %0d before any accept since the global reset", cyc));
+      end
     end else if (reset_settled) begin
       sink_sample(cyc, 1'b1);
       if (trigger_accept_o !== 1'b0 || s_apb_pready !== 1'b0 || fault_irq_o !== 1'b0) begin
@@ -552,13 +556,16 @@ module tb;
         mission_time_valid_i <= 1'b0;
         mtime_strobe = 1'b0;
       end
+      // Assert rst_n in this cycle and leave the bus, the links and the readouts as they are
       if (global_reset_at > 0 && pass_number == 0 && cyc == global_reset_at) begin
-        $display("[%0d] global reset in mid-traffic", cyc);
+        $display("[%0d] global reset in mid-traffic, PSEL %0d PENABLE %0d TVALID %0d TREADY %0d", cyc,
+                 s_apb_psel, s_apb_penable, m_axis_tvalid, m_axis_tready);
+        rst_n <= 1'b0;
         pass_abort = 1'b1;
         quiesce = 1'b1;
         timed_go = 1'b0;
         timed_have = 1'b0;
-        apb_reset_queue;
+        apb_drop_queue;
       end
       while (timed_go && timed_have && !timed_is_end && timed_cycle <= cyc && !failed) begin
         if (timed_cycle < cyc) begin
@@ -581,15 +588,19 @@ module tb;
       end
       readout_i <= ro_level;
       wd_drive(cyc);
-      apb_step(cyc);
+      if (!quiesce) apb_step(cyc);
+      else apb_hold_pins;
       link_drive(cyc);
       if (end_reached || tready_policy == 0) m_axis_tready <= 1'b1;
       else if (tready_policy == 1) m_axis_tready <= 1'b0;
       else m_axis_tready <= tready_draw(tready_permille);
-    end else begin
+    end else if (reset_settled) begin
       link_data_i <= {8 * N_TOWERS{1'b0}};
       s_apb_psel <= 1'b0;
       s_apb_penable <= 1'b0;
+      apb_state = APB_IDLE;
+    end else begin
+      apb_hold_pins;
       apb_state = APB_IDLE;
     end
 
@@ -937,8 +948,12 @@ module tb;
         if (n == 0 || items < 1 || first_char(word) == "#") begin
           // skip
         end else if (word == "reset") begin
+          // The long form writes a shadow word in the first cycle, reads it back and restores it.
+          // Scan it on its own, because Verilator returns -1 when the line ends before the format.
           items = $sscanf(line, "%s %d", word, a);
           if (items != 2 || a < 4) tb_fail("bad reset command");
+          items = $sscanf(line, "%s %d %h %h %h", word, a, h[0], h[1], h[2]);
+          if (items != 5) items = 2;
           @(posedge clk);
           rst_n <= 1'b0;
           for (i = 0; i < a; i = i + 1) @(posedge clk);
@@ -946,15 +961,34 @@ module tb;
           if (force_hold == 0) $asserton;
 `endif
           rst_n <= 1'b1;
-          // Access in the first cycle after the reset
-          ticket = apb_push(1'b0, `TK_REG_ID, `TK_ID_VALUE, 32'hFFFF_FFFF, APB_R_CHECK, 0);
+
+          // Access in the first cycle after the reset, held through INIT
+          if (items == 5) begin
+            ticket = apb_push(1'b1, h[0][15:0], h[1], 32'h0, APB_W_OK, 0);
+          end else begin
+            ticket = apb_push(1'b0, `TK_REG_ID, `TK_ID_VALUE, 32'hFFFF_FFFF, APB_R_CHECK, 0);
+          end
           apb_wait(ticket);
-          if (apb_r_setup[ticket%APB_Q] != 0) begin
+          if (!pass_abort && apb_r_setup[ticket%APB_Q] != 0) begin
             tb_fail($sformatf("first access after reset started in cycle %0d",
                               apb_r_setup[ticket%APB_Q]));
           end
-          $display("[%0d] access in the first cycle after reset done in cycle %0d", cyc,
-                   apb_r_done[ticket%APB_Q]);
+          if (!pass_abort && apb_r_done[ticket%APB_Q] < INIT_CYCLES) begin
+            tb_fail($sformatf("first access after reset had PREADY high in cycle %0d, inside INIT",
+                              apb_r_done[ticket%APB_Q]));
+          end
+          $display("[%0d] %0s in the first cycle after reset done in cycle %0d", cyc,
+                   items == 5 ? "write" : "access", apb_r_done[ticket%APB_Q]);
+
+          // Read the first write back, restore the reset value and identify the block
+          if (items == 5) begin
+            ticket = apb_push(1'b0, h[0][15:0], h[1], 32'hFFFF_FFFF, APB_R_CHECK, 0);
+            apb_wait(ticket);
+            apb_write(h[0][15:0], h[2], APB_W_OK);
+            ticket = apb_push(1'b0, `TK_REG_ID, `TK_ID_VALUE, 32'hFFFF_FFFF, APB_R_CHECK, 0);
+            apb_wait(ticket);
+            $display("[%0d] first write read back, word restored", cyc);
+          end
         end else if (word == "wr" || word == "wr_err") begin
           items = $sscanf(line, "%s %h %h", word, h[0], h[1]);
           if (items != 3) tb_fail($sformatf("stimulus line %0d: bad write", stim_line_number));
