@@ -235,6 +235,16 @@ task local_prepare(input integer unit, input integer now);
   end
 endtask
 
+// An ID read that no reset concerns is served with its one wait state
+task local_check_wait(input string phase);
+  begin
+    if (!lr_write && lr_addr == `TK_REG_ID && apb_pri_end != apb_pri_setup + 2) begin
+      tb_fail($sformatf("ID read %0s the local reset of unit %0d set up in cycle %0d: PREADY high in cycle %0d, expected %0d",
+                        phase, lr_unit, apb_pri_setup, apb_pri_end, apb_pri_setup + 2));
+    end
+  end
+endtask
+
 // Follow every local reset and its accesses at the end of each cycle
 task local_monitor(input integer now);
   integer u;
@@ -264,6 +274,7 @@ task local_monitor(input integer now);
           tb_fail($sformatf("access to %h during the local reset of unit %0d: PSLVERR %0d, expected %0d",
                             lr_addr, lr_unit, apb_pri_err, lr_has_reg));
         end
+        local_check_wait("during");
         $display("[%0d] access to %h during the reset ended with PSLVERR %0d", now, lr_addr,
                  apb_pri_err);
         local_issue(lr_start + 16);
@@ -284,6 +295,7 @@ task local_monitor(input integer now);
       if (!lr_write && lr_addr == `TK_REG_ID && apb_pri_rdata !== `TK_ID_VALUE) begin
         tb_fail($sformatf("ID read after the local reset returned %h", apb_pri_rdata));
       end
+      local_check_wait("after");
       $display("[%0d] access to %h in the first cycle after the reset (cycle %0d) done", now,
                lr_addr, apb_pri_setup);
       lr_state = LR_IDLE;
