@@ -146,7 +146,7 @@ $(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus): test-tb_%_icarus: $(TB_I
 
 TB_WD_UNITS := cond link health coinc spike l1 l2 trigger cfg evt_out count
 TB_WD_CASES := $(addprefix local_reset_,$(TB_WD_UNITS)) $(addprefix stuck_,$(TB_WD_UNITS)) \
-	safe_mode evt_out_cut long_waits fault_log_full wd_period spike_settle_hit cond_reset_stuck
+	safe_mode evt_out_cut evt_out_first long_waits fault_log_full wd_period spike_settle_hit cond_reset_stuck
 
 # The stuck-state hooks of the units are compiled in where their files exist. A case
 # that needs a missing hook fails when it calls it.

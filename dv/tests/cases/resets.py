@@ -329,7 +329,7 @@ def safe_mode(stim):
 safe_mode.seed = 901
 
 
-def evt_out_cut(stim):
+def evt_out_cut(stim, first=False):
     """A reset of the event output cuts a message held by TREADY after four words."""
     origin = casekit.setup(stim, words=[(C.CTRL, IRQ_EN)] + _timeouts(TIMEOUT, [W.EVT_OUT]))
     gen = casekit.generator(stim)
@@ -345,7 +345,9 @@ def evt_out_cut(stim):
     stim.set_tready(ready + 3, "stall")
     start = ready + 40
     _force_reset(stim, W.EVT_OUT, start - _timeout_of(stim, W.EVT_OUT))
-    stim.set_tready(start + W.SPAN + 60, "ready")
+
+    # Take the held word in the first cycle after the reset, or after the settle
+    stim.set_tready(start + W.RESET_CYCLES if first else start + W.SPAN + 60, "ready")
 
     # An event decided while the output settles is DEAD
     gen.gamma(9, start + 60 - latency - 12, energy=250.0)
@@ -356,6 +358,14 @@ def evt_out_cut(stim):
 
 
 evt_out_cut.seed = 902
+
+
+def evt_out_first(stim):
+    """As evt_out_cut, with TREADY raised in the first cycle after the reset."""
+    evt_out_cut(stim, first=True)
+
+
+evt_out_first.seed = 902
 
 
 def long_waits(stim):
@@ -444,6 +454,7 @@ for _unit, _name in enumerate(W.UNIT_NAMES):
     CASES["stuck_" + _name] = stuck(_unit)
 CASES["safe_mode"] = safe_mode
 CASES["evt_out_cut"] = evt_out_cut
+CASES["evt_out_first"] = evt_out_first
 CASES["long_waits"] = long_waits
 CASES["fault_log_full"] = fault_log_full
 CASES["wd_period"] = wd_period
