@@ -87,6 +87,12 @@ PREBUILD += $(BUILD)/model/global_reset_mid.stim
 test-tb_global_reset_mid: $(BUILD)/model/global_reset_mid.stim
 	@$(call tb_run,tb_global_reset_mid,global_reset_mid,+global_reset_at=3800)
 
+# The same case with the global reset in cycle 200, while INIT holds the first write
+TESTS += tb_global_reset_init
+
+test-tb_global_reset_init: $(BUILD)/model/global_reset_mid.stim
+	@$(call tb_run,tb_global_reset_init,global_reset_mid,+global_reset_at=200)
+
 # Upsets every 250 cycles into triplets and weight words during the neural case, whose
 # expectations are exact, and the full two million cycles under test-long
 test-tb_upset: $(BUILD)/model/neural.stim
@@ -140,7 +146,8 @@ $(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus): test-tb_%_icarus: $(TB_I
 	echo "tb: tb_$*_icarus ran for $$(( $$(date +%s) - start )) s"; exit $$rc
 
 .PHONY: $(addprefix test-tb_,$(TB_CASES)) $(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus) \
-	test-tb_global_reset test-tb_global_reset_mid test-tb_upset
+	test-tb_global_reset test-tb_global_reset_mid test-tb_global_reset_init \
+	test-tb_upset
 
 # Watchdog, local resets and safe mode
 

@@ -981,7 +981,7 @@ module tb;
                    items == 5 ? "write" : "access", apb_r_done[ticket%APB_Q]);
 
           // Read the first write back, restore the reset value and identify the block
-          if (items == 5) begin
+          if (items == 5 && !pass_abort) begin
             ticket = apb_push(1'b0, h[0][15:0], h[1], 32'hFFFF_FFFF, APB_R_CHECK, 0);
             apb_wait(ticket);
             apb_write(h[0][15:0], h[2], APB_W_OK);
