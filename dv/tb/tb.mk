@@ -79,6 +79,20 @@ $(addprefix test-tb_,$(TB_CASES)): test-tb_%: $(BUILD)/model/%.stim
 test-tb_global_reset: $(BUILD)/model/smoke.stim
 	@$(call tb_run,tb_global_reset,smoke,+global_reset_at=3000)
 
+# Global reset during a host commit, with a shadow read and a message held over it,
+# and a shadow write in the first cycle after it. The cycle is fixed by the case.
+TESTS += tb_global_reset_mid
+PREBUILD += $(BUILD)/model/global_reset_mid.stim
+
+test-tb_global_reset_mid: $(BUILD)/model/global_reset_mid.stim
+	@$(call tb_run,tb_global_reset_mid,global_reset_mid,+global_reset_at=3800)
+
+# The same case with the global reset in cycle 200, while INIT holds the first write
+TESTS += tb_global_reset_init
+
+test-tb_global_reset_init: $(BUILD)/model/global_reset_mid.stim
+	@$(call tb_run,tb_global_reset_init,global_reset_mid,+global_reset_at=200)
+
 # Upsets every 250 cycles into triplets and weight words during the neural case, whose
 # expectations are exact, and the full two million cycles under test-long
 test-tb_upset: $(BUILD)/model/neural.stim
@@ -132,13 +146,14 @@ $(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus): test-tb_%_icarus: $(TB_I
 	echo "tb: tb_$*_icarus ran for $$(( $$(date +%s) - start )) s"; exit $$rc
 
 .PHONY: $(addprefix test-tb_,$(TB_CASES)) $(foreach case,$(TB_IVL_CASES),test-tb_$(case)_icarus) \
-	test-tb_global_reset test-tb_upset
+	test-tb_global_reset test-tb_global_reset_mid test-tb_global_reset_init \
+	test-tb_upset
 
 # Watchdog, local resets and safe mode
 
 TB_WD_UNITS := cond link health coinc spike l1 l2 trigger cfg evt_out count
 TB_WD_CASES := $(addprefix local_reset_,$(TB_WD_UNITS)) $(addprefix stuck_,$(TB_WD_UNITS)) \
-	safe_mode evt_out_cut long_waits fault_log_full wd_period spike_settle_hit cond_reset_stuck
+	safe_mode evt_out_cut evt_out_first long_waits fault_log_full wd_period spike_settle_hit cond_reset_stuck
 
 # The stuck-state hooks of the units are compiled in where their files exist. A case
 # that needs a missing hook fails when it calls it.
