@@ -95,11 +95,11 @@ def main():
     if not idents:
         idents = sorted(name[:-4] for name in os.listdir(HERE) if name.endswith(".eqy"))
     failed = [ident for ident in idents if not prove(ident, build)]
-    if failed:
-        print("FAIL equiv: %s" % " ".join(failed))
-        return 1
-    print("PASS equiv")
-    return 0
+
+    # Summarize a run of several rows, after each row's own verdict
+    if len(idents) > 1:
+        print("FAIL equiv: %s" % " ".join(failed) if failed else "PASS equiv")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
