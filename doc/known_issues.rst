@@ -29,6 +29,7 @@ Verification
 - The trigger proofs leave out upsets in the in-flight queue and changes of L or W while events are in flight, to keep the state space small.
 - The watchdog proof holds the timeout constant through a run and leaves out a timeout of 0 (which acts as 1), to keep the proof unbounded.
 - No 32-bit event or class counter wraps in simulation time, because that takes 2^32 events. Counter wrap is tested by near-wrap values written into all three copies in the ``counters`` unit test. At the top level ``tb_counter_wrap`` wraps the 16-bit time base and the prescale counts under ``make test-long`` only, while in ``make test`` ``tb_upset_100k`` decides events across the time base wrap and ``tb_prescale`` brings the prescale counts round.
+- Mutants M06, M24, M25 and M45 are proved equivalent by SymbiYosys miters, where the requirements name eqy or mcy. eqy proofs of M06, M24 and M25 (``dv/mutants/equiv/*.eqy``) pass, and fail on a different, observable one-line change. They take 9 s to 198 s on one core against 2 s to 19 s for the miters, so the mutant run keeps the miters to hold the CI time. The eqy proof of M45 did not decide the partition of ``commit_busy_o`` within 900 s, against 264 s for its miter, so M45 has no eqy proof.
 - The mutant equivalence proofs run at the proof size. Rows whose text occurs more than once in their file (now M45 only) are found by their line number alone, so an edit above such a row must correct its number. The draw can pick a line inside a constant function, which makes a weak mutant.
 - The top-level upset cases reach triplet copies, memory arrays and three plain registers that ``dv/tb/tb.vlt`` makes public (the decoded row and the coded copy of every weight bank, and the message queue slots). The other unprotected groups of ``doc/upsets.rst`` are not upset at the top level, because the testbench cannot deposit into a flop that is not public under Verilator.
 - The decoded row flips of ``tb_upset_weight_writeback`` fall in quiet spans with no spike, so the change of one tick's sums that an upset of this unprotected register can make is not checked at the top level. Its flips of the decoded row and the coded copy are timed by the design's own write-back load and port capture strobes, because the specification gives no cycle for either. A strobe in a wrong cycle would move the flip, and only a changed count or read-back would show it.
