@@ -8,6 +8,9 @@
 
 #define MAX_TARGETS 65536
 #define NAME_LEN 512
+/* Widest register or memory word that an upset or a forced word can reach */
+#define MAX_WIDTH 1024
+#define VEC_WORDS (MAX_WIDTH / 32)
 
 enum { KIND_TMR = 0, KIND_TMR_CFG = 1, KIND_RAM = 2, KIND_RAM_OTHER = 3, KIND_ARRAY = 4, KIND_PLAIN = 5 };
 #define KIND_COUNT 6
@@ -153,6 +156,9 @@ static void add_plain_targets(const char *scope, const char *definition, vpiHand
       t->words = vpi_get(vpiSize, vars[v]);
       t->width = vpi_get(vpiSize, word);
     }
+    if (t->width > MAX_WIDTH) {
+      walk_overflow("bits in one plain register", MAX_WIDTH, scope);
+    }
     target_count++;
   }
 }
@@ -196,6 +202,9 @@ static void add_target(vpiHandle handle, const char *scope, const char *definiti
       return;
     }
     t->width = vpi_get(vpiSize, copy0);
+    if (t->width > MAX_WIDTH) {
+      walk_overflow("bits in one triplet copy", MAX_WIDTH, scope);
+    }
     t->kind = strstr(scope, ".u_cfg") ? KIND_TMR_CFG : KIND_TMR;
     t->control = in_control_scope(scope);
   } else {
@@ -206,6 +215,9 @@ static void add_target(vpiHandle handle, const char *scope, const char *definiti
     t->mem = mem;
     t->words = vpi_get(vpiSize, mem);
     t->width = vpi_get(vpiSize, word);
+    if (t->width > MAX_WIDTH) {
+      walk_overflow("bits in one memory word", MAX_WIDTH, scope);
+    }
     t->kind = strstr(scope, "neuron") ? KIND_RAM : KIND_RAM_OTHER;
     t->zero_at_start = 1;
     if (array) {
@@ -369,7 +381,7 @@ static void put_word(vpiHandle h, int width, const s_vpi_vecval *vec) {
 
 /* Zero every word of every macro model */
 static int mem_clear(void) {
-  s_vpi_vecval zero[8];
+  s_vpi_vecval zero[VEC_WORDS];
   int i;
   int w;
   int macros = 0;
@@ -415,7 +427,7 @@ static int upset_flip(int want) {
   struct target *t = NULL;
   vpiHandle h;
   s_vpi_value value;
-  s_vpi_vecval vec[8];
+  s_vpi_vecval vec[VEC_WORDS];
   int words;
   int bit;
   int index;
@@ -447,7 +459,7 @@ static int upset_flip(int want) {
     index = (int)(draw() % 3u);
     h = t->copy[index];
   }
-  if (!h || t->width > 256) {
+  if (!h || t->width > MAX_WIDTH) {
     return -1;
   }
   bit = (int)(draw() % (unsigned)t->width);
@@ -466,7 +478,7 @@ static int upset_flip(int want) {
 /* Write one value into all three copies of active configuration word index */
 static int cfg_force(int index, unsigned value) {
   char key[64];
-  s_vpi_vecval vec[8];
+  s_vpi_vecval vec[VEC_WORDS];
   int i;
   int c;
 
@@ -602,7 +614,7 @@ static void named_select(const char *patterns) {
   }
   named_count = 0;
   for (i = 0; i < target_count; i++) {
-    if (targets[i].width <= 256 && list_match(patterns, &targets[i], &first, &last)) {
+    if (targets[i].width <= MAX_WIDTH && list_match(patterns, &targets[i], &first, &last)) {
       named_first[named_count] = first;
       named_last[named_count] = last;
       named_pool[named_count++] = i;
@@ -634,7 +646,7 @@ static int every_glob_matches(const char *patterns) {
     word_range(one, &first, &last);
     count = 0;
     for (i = 0; i < target_count; i++) {
-      count += targets[i].width <= 256 && target_match(one, &targets[i]);
+      count += targets[i].width <= MAX_WIDTH && target_match(one, &targets[i]);
     }
     vpi_printf("upset pattern part %s: %d targets\n", one, count);
     all = all && count > 0;
@@ -690,7 +702,7 @@ static int upset_named(const char *patterns) {
   struct target *t;
   vpiHandle h;
   s_vpi_value value;
-  s_vpi_vecval vec[8];
+  s_vpi_vecval vec[VEC_WORDS];
   int index;
   int bit;
   int limit;
