@@ -80,7 +80,7 @@ that covers it. Test names are the names that ``make test`` prints.
      - Synthesis can merge the three copies of a triplicated register, which share clock, reset and next value, and reduce the voter to a wire. Every RTL test still passes.
      - High
      - The copies carry keep attributes, synthesis is told to keep them, and a test synthesizes the register and counts three flops per bit.
-     - leaf_tmr_keep (three flops per bit after synthesis), make synth (every triplicated bit checked), make gates-upset (single-copy upsets in the routed unit netlists, which predate the hardening, see known issues)
+     - leaf_tmr_keep (three flops per bit after synthesis), make synth (every triplicated bit checked), make gates-upset (single-copy upsets in the routed unit netlists, see known issues)
    * - 14
      - An upset in a stored t0 of the in-flight queue moved its due time into the past, so the head never left and every later decision was missed.
      - High

@@ -65,7 +65,7 @@ Implementation
 - The double-error flag pair of the shadow set has no ``keep`` attribute, and the synthesis check counts only the copies of the triplicated register, so a synthesis that merged the pair would pass ``make synth`` unnoticed.
 - The slack that ``make synth`` reports is timed before placement at ideal clocks with wires taken from the die area, which differs path by path from the estimate that synthesis builds for. The synthesis margin of ``syn/synth_margin.sdc`` covers that difference, and a unit's figure can still move by a few tenths of a nanosecond when other RTL changes.
 - tk_health_mon (54,937 cells at full size), tk_neuron_l2 (45,234), tk_coinc (79,069), tk_cfg (115,654) and tk_neuron_l1 (216,849) are over the 40,000 cells up to which a unit is laid out whole, so they are laid out at the proof size only. These counts were taken by ``make unit-sizes`` on commit fa3d561, before the hardening, and were not taken again. tk_counters has 41,269 cells at full size in ``make pnr`` on commit 83f17e4 and is still laid out whole. The rate memory (tk_health_rate) is laid out alone at full size, so that its two-port macros are placed.
-- ``make gates-tb`` runs the short case by default, which took 18 minutes 40 seconds and 7.7 GB on commit 99f34ad. The smoke case takes about an hour at gate level and was not run on this release. Each routed upset run flips 250 copies, so most copies of tk_counters and tk_cfg are not flipped in one run.
+- ``make gates-tb`` runs the short case by default, whose 1,466 cycles took 876 s of simulation on commit 83f17e4. The smoke case takes about an hour at gate level and was not run. Each routed upset run flips 250 copies, so most copies of tk_counters and tk_cfg are not flipped in one run.
 - KLayout DRC and LVS of the merged GDS have not been run. The rule checks are the router's and the flow's final check.
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
 - In units with macros the equivalence check runs without the synthesis-stage hints, because the stage files leave the macros undefined.
