@@ -1,17 +1,12 @@
 Known issues
 
-The block is not released. The entries under Open before release stand
-between it and a release. Each entry names a test, target, figure or design
-weakness that does not yet meet the requirements, with its reason. Tests
-listed here stay in the suite, and ``dv/known_failures.txt`` names the failing
-ones so that ``make test`` reports them apart. The limits in the last section
-need more than one upset within a stated time, which is beyond the
+Each entry names a test, target, figure or design weakness that does not
+meet the requirements in full, or a limit of the verification, with its
+reason. No entry is a failing test, data corruption, hang or missing feature.
+Tests listed here stay in the suite, and ``dv/known_failures.txt`` names any
+failing ones so that ``make test`` reports them apart. The limits in the last
+section need more than one upset within a stated time, which is beyond the
 single-upset bar of the requirements.
-
-Open before release
--------------------
-
-- CI misses its 60-minute limit on 2 cores. A ``.ci/run`` of commit f648897 in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` passed in 6,027 s, about 100 minutes, while other work used the other six cores of the machine. It spent 1,868 s on the simulator builds, 102 s of lint and 226 s of proofs beside the tests, 2,826 s on the tests (188 passed), 11 s on the coverage report and 1,318 s on the mutants. Later commits add 16 tests, which bring the count to 204. A ``.ci/run`` of commit a7747c8, with 203 of them, passed in 2,947 s under ``taskset -c 0-3,7`` (5 cores), against the aim of 30 minutes on 8 cores, while the long runs used three other cores. No 8-core run was timed. The builds and tests alone take over 4,600 s on 2 cores, so build options and scheduling cannot bring the run under 60 minutes. That needs fewer simulator builds or shorter cases. The cuts made so far are a simulator without forced triplet copies, shorter top-level cases (from about 2.77 to 1.83 million cycles), the top-level build first and alone, lint and the proofs beside the tests, no coverage points on the constant-selected unpacking line of ``tk_cfg_active.v`` (72,510 to 49,820 points in the top-level simulator), unit simulators compiled without optimization where that lowers their build and run time together, mutant copies built without coverage with the longest proof first, the tests started in the order of their 2-core times, and the coverage exclusions written once per ``make test``. With these the 30 mutant rows took 1,466 s of wall time on 2 cores (``python3 dv/mutants/mutants.py run --ci --jobs 2``, a quarter of the limit), of which the proof of M45 took 537 s in one slot. Tried and not taken: the health monitor and coincidence unit simulators at ``-O0``, whose builds took about half the CPU time while ``health_mon`` ran 8.5 times as long and ``coinc_directed`` over 5.7 times, and mutant copies compiled file by file, which found no more C++ in the compiler cache. Not yet tried: one configuration unit simulator for all its tests instead of two full builds (the testbench would have to turn the triplet checker off at run time for ``cfg_crc_fault`` and ``cfg_stuck``). The top-level build has no long serial part to split. In the ``make tb-build`` step of a 2-core ``.ci/run`` of commit dc934f4, on 2 cores of the shared machine under load, it took 1,133 s, of which Verilator's own run took 144 s on one core and the C++ compile and link 978 s on both, with only the final link (about 70 s) on one core again.
 
 Design
 ------
@@ -54,11 +49,13 @@ Verification
 - Every top-level simulator still forces the two heartbeat vectors of ``tk_top`` for the ``hb`` lines, because each unit drives its heartbeat from its own logic and the testbench cannot hold it otherwise. The force logic stays on those two nets, and a second simulator for the cases with ``hb`` lines would cost more to build than it saves.
 - An upset that the testbench writes through VPI reaches the logic behind a triplet copy only because it is written 2 ns after the rising edge, before the falling edge at which Verilator evaluates the copies. A VPI write into a copy at the falling edge or after it is missed in part, and nothing reports it.
 - Messages placed relative to a commit are exact only without ``pps_i`` pulses and within the first second, because the model takes the time tag from ELAPSED there.
+- The constant function of ``tk_crc32.v`` has no row in ``dv/coverage/exclusions.tsv``, so its six lines, which run at elaboration only, count as missed in the line figure of ``make coverage``.
 - Verilator places line points in procedural code only, so continuous assignments (``tk_top.v``, the SEC-DED coders, the CRC step) are outside the coverage figures.
 
 Implementation
 --------------
 
+- CI on 2 cores is close to its 60-minute aim and depends on the load of the machine. A ``.ci/run`` of commit bc0210d in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` passed in 3,317 s (55 minutes), while synthesis, layout, the gate-level checks and the long runs used the other six cores for its first 50 minutes. It spent 1,096 s on the simulator builds, 63 s of lint and 110 s of proofs beside the tests, 1,447 s on the tests (211 passed), 6 s on the coverage report and 765 s on the mutants. The same command on commit f648897, with 188 tests and heavier load on the other cores, took 6,027 s. The builds and the tests are most of the time, so a larger margin needs fewer simulator builds or shorter cases. No 8-core run of that commit was timed.
 - Synthesis builds an adder or incrementer written with ``+`` as a ripple chain of about 0.3 ns a bit at the slow corner wherever its own estimate lets it, so wide sums needed a register stage or a setting. Counters over 16 bits take their high part plus one from triplets built over two cycles, and so does the fault manager's window timer. The paths into the time tag's triplets are built with a 2.00 ns tighter limit (``set_max_delay`` in ``syn/synth_margin.sdc``), which the synthesis script drops before the reports. That limit names the time tag's registers, so it must follow a rename. Without it the counters unit missed the clock by 0.72 ns in ``make synth``.
 - The neuron update keeps one net with a ``keep`` attribute (``sum_leaked`` in ``tk_neuron_update.v``), because synthesis otherwise moves the membrane clear onto the adder operand and layer 1 missed the clock by 0.87 ns and layer 2 by 1.24 ns in ``make synth``. The triplicated register keeps its three copies the same way, because synthesis merges equal registers.
 - The fault manager compares the timeouts of a cycle with the room left in the low bits of WD_RESETS by halves (``enough_units`` in ``tk_fault_mgr.v``), a threshold compare written out for timing with ``+``, ``>=`` and ``==`` on the halves. It was kept as it is.
