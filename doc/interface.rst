@@ -888,8 +888,8 @@ word whether the write-back lands before or after them.
 A cross-word range check (TIME_TOLERANCE, HM_HOT_OFF, HM_DEAD_OFF) refuses the
 later word, and COMMIT_REFUSED reports the first refused word. Unmapped
 addresses in the shadow range are held like mapped ones during a commit, then
-complete with PSLVERR. A mask request that arrives during a sequence always
-starts one more sequence. COMMIT_BUSY also covers mask and safe sequences, and
+complete with PSLVERR. A mask request that is still raised when a sequence
+ends starts the next one. COMMIT_BUSY also covers mask and safe sequences, and
 safe loads count in neither half of COMMIT_COUNT. A mask update that joins a host
 or safe sequence counts in COMMIT_COUNT[31:16]. INIT_BUSY lasts 455 cycles.
 
@@ -948,9 +948,10 @@ masked. A low in cycles v - 1 and v, with v a visit, makes v the low
 cycle, and it restarts the high time at the next visit, not at v.
 
 The staged auto-mask bit of a readout is set when auto-mask is enabled, its
-override is AUTO, and it is hot, dead or stuck. Every change of a staged bit is logged in the mask log
-with the time tag of its visit. At the end of every sweep, a staged mask that
-differs from the active auto-mask requests a mask update. The active auto-mask
+override is AUTO, and it is hot, dead or stuck. Every change of a staged bit is
+logged in the mask log with the time tag of its visit. At every sweep end
+``mask_request`` is set if the staged and active masks differ and cleared if
+they agree. The copy that applies the mask also clears it. The active auto-mask
 changes only in a commit sequence.
 
 The effective mask of a readout is set when its override is FORCE_OFF, or its
@@ -958,12 +959,11 @@ override is AUTO and its active auto-mask bit is set. A FORCE_ON readout is
 never masked, and a readout whose override becomes FORCE_ON has its staged bit
 cleared at its next visit.
 
-The results of a visit at cycle v (flags, staged bit, HM_STATUS count and log
-entry) take effect at cycle v + 3. The visit uses the override and HM_CTRL of
-cycle v and the thresholds and HM_STUCK of cycle v + 2. The high time
-saturates at 0xFFFF00 and the pre-counters at 255 pulses per sweep.
-``mask_request`` is raised at the end of a sweep in which the staged and active
-masks differ, and the copy step of the commit sequence clears it.
+The results of a visit at cycle v (flags, staged bit and HM_STATUS count) take
+effect at cycle v + 3, and its mask log entry is written in v + 3. The visit
+uses the override and HM_CTRL of cycle v and the thresholds and HM_STUCK of
+cycle v + 2. The high time saturates at 0xFFFF00 and the pre-counters at 255
+pulses per sweep.
 
 Monitor resets
 ^^^^^^^^^^^^^^
@@ -1620,7 +1620,7 @@ Shadow access during a host commit              Held with PREADY low until the c
 CTRL.COMMIT written during a sequence           Pending; served by the next sequence. Two writes make one commit
 Host commit and mask update in one cycle        One sequence applies both
 Safe-mode request during a sequence             The sequence completes; the safe load is the next sequence
-Mask staged during a sequence                   Applied by the next sequence unless already staged at the copy
+Mask staged during a sequence                   Applied by the next sequence. A sequence that took a mask request at s applies the mask as staged at its copy
 Counter read in a cycle that updates it         Returns the value before the update
 Fault push and pop in one cycle                 Both take effect; a full log accepts the push
 Mask log push and pop in one cycle              As the fault log
