@@ -129,6 +129,10 @@ readout masked, hit(n) is the pulse of the other one in either mode. A tile
 with both readouts masked never hits and is unavailable. The tile hit is
 registered, h(n+1) = hit(n), and so is the unavailable flag.
 
+A commit changes the widths, holdoffs and overrides of TILE_RO[t] and the A/B
+window and OR mode of MERGE from the cycle in which their word reads new (see
+Sequence timing).
+
 Link frames
 ~~~~~~~~~~~
 
@@ -219,10 +223,10 @@ A flush, a local reset of the coincidence unit and the global reset clear the
 delay lines and stretchers. For d > 0, a cycle at or before the clear then
 reads as no hit, tile available and tower unknown with zero primitives. The
 condition stage is not cleared, and only the flush clears the edge detectors.
-Values changed by a commit apply from the cycle after its flush. While the
-coincidence unit is in local reset or settling, every tower and veto reads
-unknown: an open window gets UNKNOWN_TOWER and UNKNOWN_VETO and no TRACK_CLEAR,
-and no window opens.
+Values changed by a commit apply from the cycle in which their word reads new
+(see Sequence timing). While the coincidence unit is in local reset or
+settling, every tower and veto reads unknown: an open window gets UNKNOWN_TOWER
+and UNKNOWN_VETO and no TRACK_CLEAR, and no window opens.
 
 Trigger window
 ~~~~~~~~~~~~~~
@@ -672,7 +676,7 @@ engine runs one sequence at a time:
 2. Inhibit. No window opens from here to the end of the settle time.
 3. Drain. The engine waits until no window is open and every event already opened has been decided.
 4. Copy. The shadow set is copied into the active set, or the built-in set in safe mode. A pending auto-mask update is applied.
-5. Flush. For one cycle f the delay lines, stretchers, window edge detectors, spike queue, membranes and refractory counts are cleared. The periodic pulse restarts at the flush of a host or safe sequence only.
+5. Flush. For one cycle f the delay lines, stretchers, window edge detectors, A/B window counts, spike queue, membranes and refractory counts are cleared. The periodic pulse restarts at the flush of a host or safe sequence only.
 6. Settle. Windows stay inhibited to cycle f + 128 inclusive. A window can open at f + 129.
 
 COMMIT_TIME holds ELAPSED[31:0] of cycle f. Events that opened before the
@@ -720,7 +724,9 @@ t0 + L of the events whose window opened before i, and d = i + 2 when there is
 none. An event counts from its opening cycle t0 to its decision cycle, so an
 event that opens at i - 1 holds the drain until t0 + L + 1. The pending
 auto-mask is applied at cycle d + 1, and the monitor sees the new active mask
-from d + 2.
+from d + 2. A host or safe copy loads one active word a cycle, and word k reads
+new from cycle d + 6 + k. COMMIT_COUNT reads new from d + 2 and COMMIT_TIME
+from f + 1.
 
 Windows are inhibited, and the cycles are dead, from i to f + 128 inclusive.
 STATUS.COMMIT_BUSY is high from r + 1 to f + 128, and longer while another
