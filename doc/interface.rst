@@ -750,8 +750,11 @@ sequence with flush f therefore completes with PREADY high in f + 1 (write) or
 f + 4 (read).
 
 After reset the configuration unit fills the shadow set with the reset values
-(STATUS.INIT_BUSY, 455 cycles), holding every APB access with PREADY low.
-The active set starts at the reset values.
+(INIT, 455 cycles with STATUS.INIT_BUSY set). INIT holds every APB access
+through cycle 455. A held access goes on in cycle 456, as an access whose
+PENABLE cycle falls there, so a register access or a shadow write has PREADY
+high in 457 and a shadow read in 460. The active set starts at the reset
+values.
 
 Refused commit
 ^^^^^^^^^^^^^^

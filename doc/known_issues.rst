@@ -20,7 +20,6 @@ Verification
 ------------
 
 - The hardening made after the first review of the upset protection (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state, the neuron update datapath, the accumulators and the parameter copies) was reviewed in two halves with the RTL open (design review rows 28 to 38), and the fixes of those findings were reviewed once more (row 39). The changed files were read in full, except tk_trigger, tk_cfg, tk_cfg_regs, tk_top and tk_defs.vh, of which only the changed lines and the logic around them were read. The review of the fixes ran unit tests of the health monitor only, and checked the neural, spike encoder and counters fixes by reading.
-- The specification does not give the cycle in which an access held by the configuration unit's INIT completes after the global reset. The testbench checks only that PREADY stays low through cycle 454, and the block completes such an access in cycle 457.
 - The specification does not say whether the word held on the stream may be taken while the event output is in local reset. The cases raise TREADY from the first cycle after the reset only.
 - The first reads after local resets of LINK, HEALTH and COUNT are checked for PSLVERR, not for their data or wait states, and no top-level case drives a link byte or a readout edge in the first cycle after the global reset.
 - No test flips a count word at the first visits of a HEALTH local reset that starts before cycle g + 259, which take the rate words as after the global reset and count nothing.
