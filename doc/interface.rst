@@ -81,7 +81,8 @@ between edges n and n+1. An input driven during cycle n is sampled at edge n+1.
 ``rst_n`` passes a two-flop synchronizer. Cycle 0 begins with the second rising
 edge at which ``rst_n`` is sampled high, and every cycle number in this document
 counts from there. The ELAPSED counter reads n during cycle n. ``rst_n`` must be
-held low for at least four cycles.
+held low for at least four cycles. ``busy_i`` and ``pps_i`` read as low during
+every cycle before cycle 0.
 
 The time base is the low 16 bits of ELAPSED. Stamps such as t0 are time base
 values, and all arithmetic on them is modulo 2^16.
@@ -112,9 +113,10 @@ high (saturating at 15), and hold(n) the holdoff count:
 - the readout pulse is p(n+1) = fire(n)
 
 A line that goes high during cycle m and stays high for at least w cycles
-gives one pulse, during cycle m + w + 2. A line stuck high gives one pulse. A
-pulse that would fall inside the holdoff is lost, and the line must go low
-before it can fire again.
+gives one pulse, during cycle m + w + 2. A line stuck high gives one pulse, and
+one more if a commit raises its width above the cycles it has been high and the
+new width is reached outside the holdoff. A pulse that would fall inside the
+holdoff is lost, and the line must go low before it can fire again.
 
 Each tile merges its readouts A and B. In AND mode (the default), the tile hits
 when both readouts pulse within the A/B window a (1 to 15 cycles). With
