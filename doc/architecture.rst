@@ -168,7 +168,7 @@ Memory                      Count     Shape                                Imple
 Layer-1 weights             64        64 x 64, 16 rows used                IHP single-port macro
 Layer-2 weights             16        64 x 64, 16 rows used                IHP single-port macro
 Shadow configuration        1         512 x 64, 448 words of 39 bits used  IHP single-port macro
-Health rate counts          2         256 x 32, 192 words used             IHP two-port macro
+Health rate counts          3         256 x 32, 192 words used             IHP two-port macro
 In-flight events            1         128 x 26 with SEC-DED                Flops behind tk_fifo
 Message queue               1         4 messages                           Flops
 Fault and mask logs         2         32 entries each                      Flops behind tk_fifo
@@ -178,7 +178,8 @@ Every weight memory sets the wrapper's macro parameter, because each holds
 exactly 4,096 bits and would otherwise fall under the flop limit. The unused
 48 rows of each weight macro are kept for a second weight bank. A macro output
 is registered before any logic, since its clock-to-output time is about half
-the cycle at the slow corner.
+the cycle at the slow corner. The rate memory holds the three coded words of a
+readout in one 95-bit word, which fills three 32-bit macros side by side.
 
 Hardening
 ---------
