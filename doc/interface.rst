@@ -600,7 +600,7 @@ Locked (not flywheeling):
 
 Flywheeling:
 
-- cyc counts to N - 1 and wraps to 0, incrementing sec
+- cyc counts to N - 1 and wraps to 0, incrementing sec. A count at or above N - 1 wraps in the next cycle
 - the spacing of each edge from the previous edge seen while flywheeling is measured in cycles
 - an edge whose spacing lies in N - T to N + T re-acquires: cyc = 0, sec = pending mission time if held, else sec + 1 if c >= N >> 1 and sec otherwise; flywheeling stops and the phase step is counted
 - other edges only start a new spacing
@@ -1509,7 +1509,7 @@ commit.
    * - 0x1020 TIME_TOLERANCE
      - [23:0] PPS tolerance in cycles
      - 4800
-     - below nominal / 4, and nominal + tolerance below 2^27
+     - 4 x tolerance below nominal, and nominal + tolerance below 2^27
    * - 0x1024 HM_WINDOW
      - [15:0] rate window in sweeps
      - 4096
