@@ -39,6 +39,10 @@ trigger needs LATENCY_MIN >= W + 7 for the longest window, and a FLIGHT_DEPTH
 above (LATENCY_MAX - 5) / 2 rounded down, which is the most events that can be
 in flight at W = 1 (125 at L = 255, and 7 at L = 20).
 
+In the proof build, the shadow words and registers of the tiles, towers, cores,
+output neurons and engines that it lacks are unmapped, and PATTERN_MASK, the
+engine enables and the veto map hold N_TOWERS or N_ENG bits.
+
 Ports
 -----
 
@@ -1226,7 +1230,7 @@ Offset   Name          Acc   Fields
 0x0000   ID            RO    0x544B5452
 0x0004   VERSION       RO    0x00010000
 0x0008   CTRL          RW    [0] COMMIT (write 1 to request, reads 0), [1] NN_HOLD (reset 0), [8] IRQ_EN (reset 0)
-0x000C   STATUS        RO    [0] COMMIT_BUSY, [1] COMMIT_REFUSED, [2] SAFE_MODE, [3] INIT_BUSY, [5:4] active mode, [6] FLYWHEEL, [7] neural path held, [8] shadow ECC error seen, [24:16] index of the refused word
+0x000C   STATUS        RO    [0] COMMIT_BUSY, [1] COMMIT_REFUSED, [2] SAFE_MODE, [3] INIT_BUSY, [5:4] active mode, [6] FLYWHEEL, [7] neural path held, [8] shadow ECC error seen, [24:16] index of the last refused word
 0x0010   COMMIT_TIME   RO    ELAPSED[31:0] at the flush cycle of the last sequence
 0x0014   CFG_CRC       RO    CRC-32 of the active set
 0x0018   COMMIT_COUNT  RO    [15:0] host commits applied, [31:16] mask updates applied
