@@ -1429,11 +1429,12 @@ Offset   Name              Acc   Content
 0x0720   NN_INVALID        RO    [15:0] invalid cores, [31:16] invalid output neurons
 =======  ================  ====  ========================================================
 
-A write command holds PREADY low until the row is written in its next slot
-(see Weight rows), within 19 cycles of the request plus the slave's own wait
-states. It completes with PSLVERR and writes nothing unless the neural path is
-held. It clears the row's uncorrectable mark. A read command holds PREADY low
-until the row has been read in its compute slot. A command with both bits set,
+A write command writes its row in the first slot of the row (see Weight rows)
+at least 4 cycles after its PENABLE cycle, with PREADY high in the next cycle.
+It completes with PSLVERR and writes nothing unless the neural path is held. It
+clears the row's uncorrectable mark. A read command reads the row in the first
+slot at or after its PENABLE cycle, with PREADY high 5 cycles later. A command
+therefore takes 5 to 20 cycles. A command with both bits set,
 a row outside the layer (64 rows in layer 1, N_CORES in layer 2), or a core or
 output neuron that does not exist completes with PSLVERR.
 
