@@ -39,6 +39,10 @@ trigger needs LATENCY_MIN >= W + 7 for the longest window, and a FLIGHT_DEPTH
 above (LATENCY_MAX - 5) / 2 rounded down, which is the most events that can be
 in flight at W = 1 (125 at L = 255, and 7 at L = 20).
 
+In the proof build, the shadow words and registers of the tiles, towers, cores,
+output neurons and engines that it lacks are unmapped, and PATTERN_MASK, the
+engine enables and the veto map hold N_TOWERS or N_ENG bits.
+
 Ports
 -----
 
@@ -81,7 +85,8 @@ between edges n and n+1. An input driven during cycle n is sampled at edge n+1.
 ``rst_n`` passes a two-flop synchronizer. Cycle 0 begins with the second rising
 edge at which ``rst_n`` is sampled high, and every cycle number in this document
 counts from there. The ELAPSED counter reads n during cycle n. ``rst_n`` must be
-held low for at least four cycles.
+held low for at least four cycles. ``busy_i`` and ``pps_i`` read as low during
+every cycle before cycle 0.
 
 The time base is the low 16 bits of ELAPSED. Stamps such as t0 are time base
 values, and all arithmetic on them is modulo 2^16.
@@ -112,9 +117,10 @@ high (saturating at 15), and hold(n) the holdoff count:
 - the readout pulse is p(n+1) = fire(n)
 
 A line that goes high during cycle m and stays high for at least w cycles
-gives one pulse, during cycle m + w + 2. A line stuck high gives one pulse. A
-pulse that would fall inside the holdoff is lost, and the line must go low
-before it can fire again.
+gives one pulse, during cycle m + w + 2. A line stuck high gives one pulse, and
+one more if a commit raises its width above the cycles it has been high and the
+new width is reached outside the holdoff. A pulse that would fall inside the
+holdoff is lost, and the line must go low before it can fire again.
 
 Each tile merges its readouts A and B. In AND mode (the default), the tile hits
 when both readouts pulse within the A/B window a (1 to 15 cycles). With
@@ -128,6 +134,10 @@ A/B window count stays at zero, but its pulses still reach the health monitor. W
 readout masked, hit(n) is the pulse of the other one in either mode. A tile
 with both readouts masked never hits and is unavailable. The tile hit is
 registered, h(n+1) = hit(n), and so is the unavailable flag.
+
+A commit changes the widths, holdoffs and overrides of TILE_RO[t] and the A/B
+window and OR mode of MERGE from the cycle in which their word reads new (see
+Sequence timing).
 
 Link frames
 ~~~~~~~~~~~
@@ -219,10 +229,10 @@ A flush, a local reset of the coincidence unit and the global reset clear the
 delay lines and stretchers. For d > 0, a cycle at or before the clear then
 reads as no hit, tile available and tower unknown with zero primitives. The
 condition stage is not cleared, and only the flush clears the edge detectors.
-Values changed by a commit apply from the cycle after its flush. While the
-coincidence unit is in local reset or settling, every tower and veto reads
-unknown: an open window gets UNKNOWN_TOWER and UNKNOWN_VETO and no TRACK_CLEAR,
-and no window opens.
+Values changed by a commit apply from the cycle in which their word reads new
+(see Sequence timing). While the coincidence unit is in local reset or
+settling, every tower and veto reads unknown: an open window gets UNKNOWN_TOWER
+and UNKNOWN_VETO and no TRACK_CLEAR, and no window opens.
 
 Trigger window
 ~~~~~~~~~~~~~~
@@ -594,7 +604,7 @@ Locked (not flywheeling):
 
 Flywheeling:
 
-- cyc counts to N - 1 and wraps to 0, incrementing sec
+- cyc counts to N - 1 and wraps to 0, incrementing sec. A count at or above N - 1 wraps in the next cycle
 - the spacing of each edge from the previous edge seen while flywheeling is measured in cycles
 - an edge whose spacing lies in N - T to N + T re-acquires: cyc = 0, sec = pending mission time if held, else sec + 1 if c >= N >> 1 and sec otherwise; flywheeling stops and the phase step is counted
 - other edges only start a new spacing
@@ -672,7 +682,7 @@ engine runs one sequence at a time:
 2. Inhibit. No window opens from here to the end of the settle time.
 3. Drain. The engine waits until no window is open and every event already opened has been decided.
 4. Copy. The shadow set is copied into the active set, or the built-in set in safe mode. A pending auto-mask update is applied.
-5. Flush. For one cycle f the delay lines, stretchers, window edge detectors, spike queue, membranes and refractory counts are cleared. The periodic pulse restarts at the flush of a host or safe sequence only.
+5. Flush. For one cycle f the delay lines, stretchers, window edge detectors, A/B window counts, spike queue, membranes and refractory counts are cleared. The periodic pulse restarts at the flush of a host or safe sequence only.
 6. Settle. Windows stay inhibited to cycle f + 128 inclusive. A window can open at f + 129.
 
 COMMIT_TIME holds ELAPSED[31:0] of cycle f. Events that opened before the
@@ -720,7 +730,9 @@ t0 + L of the events whose window opened before i, and d = i + 2 when there is
 none. An event counts from its opening cycle t0 to its decision cycle, so an
 event that opens at i - 1 holds the drain until t0 + L + 1. The pending
 auto-mask is applied at cycle d + 1, and the monitor sees the new active mask
-from d + 2.
+from d + 2. A host or safe copy loads one active word a cycle, and word k reads
+new from cycle d + 6 + k. COMMIT_COUNT reads new from d + 2 and COMMIT_TIME
+from f + 1.
 
 Windows are inhibited, and the cycles are dead, from i to f + 128 inclusive.
 STATUS.COMMIT_BUSY is high from r + 1 to f + 128, and longer while another
@@ -744,8 +756,11 @@ sequence with flush f therefore completes with PREADY high in f + 1 (write) or
 f + 4 (read).
 
 After reset the configuration unit fills the shadow set with the reset values
-(STATUS.INIT_BUSY, 455 cycles), holding every APB access with PREADY low.
-The active set starts at the reset values.
+(INIT, 455 cycles with STATUS.INIT_BUSY set). INIT holds every APB access
+through cycle 455. A held access goes on in cycle 456, as an access whose
+PENABLE cycle falls there, so a register access or a shadow write has PREADY
+high in 457 and a shadow read in 460. The active set starts at the reset
+values.
 
 Refused commit
 ^^^^^^^^^^^^^^
@@ -888,8 +903,8 @@ word whether the write-back lands before or after them.
 A cross-word range check (TIME_TOLERANCE, HM_HOT_OFF, HM_DEAD_OFF) refuses the
 later word, and COMMIT_REFUSED reports the first refused word. Unmapped
 addresses in the shadow range are held like mapped ones during a commit, then
-complete with PSLVERR. A mask request that arrives during a sequence always
-starts one more sequence. COMMIT_BUSY also covers mask and safe sequences, and
+complete with PSLVERR. A mask request that is still raised when a sequence
+ends starts the next one. COMMIT_BUSY also covers mask and safe sequences, and
 safe loads count in neither half of COMMIT_COUNT. A mask update that joins a host
 or safe sequence counts in COMMIT_COUNT[31:16]. INIT_BUSY lasts 455 cycles.
 
@@ -948,9 +963,10 @@ masked. A low in cycles v - 1 and v, with v a visit, makes v the low
 cycle, and it restarts the high time at the next visit, not at v.
 
 The staged auto-mask bit of a readout is set when auto-mask is enabled, its
-override is AUTO, and it is hot, dead or stuck. Every change of a staged bit is logged in the mask log
-with the time tag of its visit. At the end of every sweep, a staged mask that
-differs from the active auto-mask requests a mask update. The active auto-mask
+override is AUTO, and it is hot, dead or stuck. Every change of a staged bit is
+logged in the mask log with the time tag of its visit. At every sweep end
+``mask_request`` is set if the staged and active masks differ and cleared if
+they agree. The copy that applies the mask also clears it. The active auto-mask
 changes only in a commit sequence.
 
 The effective mask of a readout is set when its override is FORCE_OFF, or its
@@ -958,12 +974,11 @@ override is AUTO and its active auto-mask bit is set. A FORCE_ON readout is
 never masked, and a readout whose override becomes FORCE_ON has its staged bit
 cleared at its next visit.
 
-The results of a visit at cycle v (flags, staged bit, HM_STATUS count and log
-entry) take effect at cycle v + 3. The visit uses the override and HM_CTRL of
-cycle v and the thresholds and HM_STUCK of cycle v + 2. The high time
-saturates at 0xFFFF00 and the pre-counters at 255 pulses per sweep.
-``mask_request`` is raised at the end of a sweep in which the staged and active
-masks differ, and the copy step of the commit sequence clears it.
+The results of a visit at cycle v (flags, staged bit and HM_STATUS count) take
+effect at cycle v + 3, and its mask log entry is written in v + 3. The visit
+uses the override and HM_CTRL of cycle v and the thresholds and HM_STUCK of
+cycle v + 2. The high time saturates at 0xFFFF00 and the pre-counters at 255
+pulses per sweep.
 
 Monitor resets
 ^^^^^^^^^^^^^^
@@ -1215,7 +1230,7 @@ Offset   Name          Acc   Fields
 0x0000   ID            RO    0x544B5452
 0x0004   VERSION       RO    0x00010000
 0x0008   CTRL          RW    [0] COMMIT (write 1 to request, reads 0), [1] NN_HOLD (reset 0), [8] IRQ_EN (reset 0)
-0x000C   STATUS        RO    [0] COMMIT_BUSY, [1] COMMIT_REFUSED, [2] SAFE_MODE, [3] INIT_BUSY, [5:4] active mode, [6] FLYWHEEL, [7] neural path held, [8] shadow ECC error seen, [24:16] index of the refused word
+0x000C   STATUS        RO    [0] COMMIT_BUSY, [1] COMMIT_REFUSED, [2] SAFE_MODE, [3] INIT_BUSY, [5:4] active mode, [6] FLYWHEEL, [7] neural path held, [8] shadow ECC error seen, [24:16] index of the last refused word
 0x0010   COMMIT_TIME   RO    ELAPSED[31:0] at the flush cycle of the last sequence
 0x0014   CFG_CRC       RO    CRC-32 of the active set
 0x0018   COMMIT_COUNT  RO    [15:0] host commits applied, [31:16] mask updates applied
@@ -1414,11 +1429,12 @@ Offset   Name              Acc   Content
 0x0720   NN_INVALID        RO    [15:0] invalid cores, [31:16] invalid output neurons
 =======  ================  ====  ========================================================
 
-A write command holds PREADY low until the row is written in its next slot
-(see Weight rows), within 19 cycles of the request plus the slave's own wait
-states. It completes with PSLVERR and writes nothing unless the neural path is
-held. It clears the row's uncorrectable mark. A read command holds PREADY low
-until the row has been read in its compute slot. A command with both bits set,
+A write command writes its row in the first slot of the row (see Weight rows)
+at least 4 cycles after its PENABLE cycle, with PREADY high in the next cycle.
+It completes with PSLVERR and writes nothing unless the neural path is held. It
+clears the row's uncorrectable mark. A read command reads the row in the first
+slot at or after its PENABLE cycle, with PREADY high 5 cycles later. A command
+therefore takes 5 to 20 cycles. A command with both bits set,
 a row outside the layer (64 rows in layer 1, N_CORES in layer 2), or a core or
 output neuron that does not exist completes with PSLVERR.
 
@@ -1498,7 +1514,7 @@ commit.
    * - 0x1020 TIME_TOLERANCE
      - [23:0] PPS tolerance in cycles
      - 4800
-     - below nominal / 4, and nominal + tolerance below 2^27
+     - 4 x tolerance below nominal, and nominal + tolerance below 2^27
    * - 0x1024 HM_WINDOW
      - [15:0] rate window in sweeps
      - 4096
@@ -1620,7 +1636,7 @@ Shadow access during a host commit              Held with PREADY low until the c
 CTRL.COMMIT written during a sequence           Pending; served by the next sequence. Two writes make one commit
 Host commit and mask update in one cycle        One sequence applies both
 Safe-mode request during a sequence             The sequence completes; the safe load is the next sequence
-Mask staged during a sequence                   Applied by the next sequence unless already staged at the copy
+Mask staged during a sequence                   Applied by the next sequence. A sequence that took a mask request at s applies the mask as staged at its copy
 Counter read in a cycle that updates it         Returns the value before the update
 Fault push and pop in one cycle                 Both take effect; a full log accepts the push
 Mask log push and pop in one cycle              As the fault log

@@ -15,12 +15,12 @@ Design
 - A stopped time base silences TRIGGER as well as COUNT, because the trigger's beat checks that the time base moves.
 - The link receiver's hunt history is not triplicated, so an upset can delay a lock by one frame, with the tower unknown meanwhile.
 - A byte slip of a locked link is recovered within 42 cycles of the first frame at the new alignment, because lock must first drop after four discarded frames. The 32-cycle relock bound holds from the first clean frame after the loss.
+- A tile whose two readouts both fail is unavailable, so a track in a tower that it vetoes carries UNKNOWN_VETO and no TRACK_CLEAR. Under the reset configuration engine 0 then does not fire and POLICY bit 1 vetoes the event, so those gammas are lost. With the reset veto map a failed tile costs about one gamma in 16 where the gammas spread evenly over the towers, which is below the 97 % acceptance target. An engine that requires TRACK and forbids TRACK_VETOED, with POLICY bit 1 clear, keeps them and flags them UNKNOWN_VETO, as the programmable policy of the requirements allows. The acceptance cases put their stuck readouts on eight different tiles, and no case was run with a failed tile under either configuration.
 
 Verification
 ------------
 
 - The hardening made after the first review of the upset protection (the coded weight copy, the log walks, the corrected-error counts, and the triplets of the rate memory writes, the TMR_MISMATCH flag, the link error counters, the periodic pulse, the spike drop count, the neuron state, the neuron update datapath, the accumulators and the parameter copies) was reviewed in two halves with the RTL open (design review rows 28 to 38), and the fixes of those findings were reviewed once more (row 39). The changed files were read in full, except tk_trigger, tk_cfg, tk_cfg_regs, tk_top and tk_defs.vh, of which only the changed lines and the logic around them were read. The review of the fixes ran unit tests of the health monitor only, and checked the neural, spike encoder and counters fixes by reading.
-- The specification does not give the cycle in which an access held by the configuration unit's INIT completes after the global reset. The testbench checks only that PREADY stays low through cycle 454, and the block completes such an access in cycle 457.
 - The specification does not say whether the word held on the stream may be taken while the event output is in local reset. The cases raise TREADY from the first cycle after the reset only.
 - The first reads after local resets of LINK, HEALTH and COUNT are checked for PSLVERR, not for their data or wait states, and no top-level case drives a link byte or a readout edge in the first cycle after the global reset.
 - No test flips a count word at the first visits of a HEALTH local reset that starts before cycle g + 259, which take the rate words as after the global reset and count nothing.
@@ -42,7 +42,7 @@ Verification
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
 - The model refuses a window that closes during a trigger reset, because the specification leaves it open. It takes HM_WINDOW and the health thresholds from the cycle after the flush, and ``busy_i`` covers the mask updates after the safe load of ``tb_safe_mode`` for that reason.
 - QUEUE_ECC_COUNT, FLIGHT_ECC_COUNT, FAULT_ECC_COUNT and MASKLOG_ECC_COUNT are read at the top level only by ``tb_upset_queue_ecc``, ``tb_upset_flight_ecc`` and ``tb_upset_log_walk``, and the corrected rows of NN_ECC_COUNT after planted errors only by ``tb_upset_weight_writeback``. Their expected values are the numbers of single flips that each case places, counted in the case file, because the model does not compute these counts. RATE_ECC_COUNT (in ``tb_upset_rate_ecc``, ``tb_upset_rate_ecc_reset`` and ``tb_upset_ecc_count``) and the uncorrectable rows of NN_ECC_COUNT (in the ``tb_weights_uncorr_*`` cases) come from the model. The corrected-word pulses are checked cycle by cycle in ``leaf_log_fifo``, ``fault_mgr``, ``evt_out_upset`` and ``trigger_upset``, per visit in ``health_mon``, and the register reads in ``cfg_regs``.
-- The specification does not say from which cycle the next slot of a host weight write counts. The model takes the first slot at least two cycles after the NN_WCMD write starts, which the weight cases pass with. The edge at which NN_INVALID clears after the rewrite of the last marked row is read about 98 cycles later at the top level, because the bus is busy with the write, and the step of the corrected half of NN_ECC_COUNT is checked by the model's self-test only.
+- The model writes a host weight row in the first slot of the row at least two cycles after the NN_WCMD write starts, while the specification gives the first slot at least 4 cycles after its PENABLE cycle, which is five after the start. Where the slot falls two to four cycles after the start, the model writes the row 16 cycles early. Two of the four rewrites of ``tb_weights_uncorr_accept`` fall so. The case passes because the tick read in that slot is held and lies in no event's window, and NN_INVALID is read 98 cycles after the start. The edge at which NN_INVALID clears after the rewrite of the last marked row is read about 98 cycles later at the top level, because the bus is busy with the write, and the step of the corrected half of NN_ECC_COUNT is checked by the model's self-test only.
 - The fault and mask log walks meet random pushes, pops and bit flips only in ``leaf_log_fifo``. The ``fault_mgr`` and ``health_mon`` tests flip log entries in directed cases.
 - No top-level case raises CFG_ECC, WEIGHT_ECC or FLIGHT_ECC together with a watchdog fault, so the mixed order of the fault log is tested only in the ``fault_mgr`` unit test, which raises all sources in one cycle.
 - The stuck-state hooks and ``force_cfg`` turn every assertion off for a few cycles around a deposit, because the triplet checkers see three copies change with no load.
