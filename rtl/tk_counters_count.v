@@ -41,6 +41,7 @@ module tk_counters_count #(
       wire [HIGH_W-1:0] high = count_o[WIDTH-1:LOW_W];
       wire [PART_W:0] part_up;
       wire [HIGH_W-1:0] high_up;
+      wire [HIGH_W-PART_W-1:0] upper_carry = {{(HIGH_W - PART_W - 1) {1'b0}}, part_up[PART_W]};
 
       assign count_next = {carry ? high_up : high, low_sum[LOW_W-1:0]};
 
@@ -63,7 +64,7 @@ module tk_counters_count #(
           .clk       (clk),
           .rst_n     (rst_n),
           .load_i    (1'b1),
-          .d_i       ({high[HIGH_W-1:PART_W] + part_up[PART_W], part_up[PART_W-1:0]}),
+          .d_i       ({high[HIGH_W-1:PART_W] + upper_carry, part_up[PART_W-1:0]}),
           .q_o       (high_up),
           .mismatch_o(up_mismatch[1])
       );
