@@ -108,7 +108,8 @@ $(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
 #     where a module needs only some of them
 #   unused-port: tk_coinc takes the whole link bundle of tk_top and needs neither the frame
 #     strobe nor the front-end flags, which the tower state already folds in
-#   arith-op-mismatch: part-select bases that multiply a slot number by a parameter
+#   arith-op-mismatch: part-select bases that multiply a slot number by a parameter, in
+#     tk_cfg_regs and tk_neuron_out
 SLANG_WAIVERS := -Wno-unused-net -Wno-unused-but-set-net -Wno-unused-subroutine \
 	-Wno-unused-port -Wno-arith-op-mismatch
 
