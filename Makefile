@@ -121,6 +121,13 @@ $(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
 	@grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang_$*.log || \
 		{ echo "lint: slang warnings in the $* build"; exit 1; }
 
+# Slips planted in a copy of the RTL, which the waivers above must not hide
+TESTS += lint_planted
+
+.PHONY: test-lint_planted
+test-lint_planted:
+	@$(PYTHON) dv/lint/planted.py --build $(BUILD)/lint_planted
+
 # Build the top-level simulator first on every core, with the event files written
 # beside it, then the unit simulators one compile job each, so that the builds never
 # share the cores with each other. The tests then run in parallel, the long ones
@@ -158,7 +165,7 @@ clean:
 # Verilator build leave no data, and neither does leaf_fifo_chk, which must stop
 # on a failed assertion.
 COV_NO_DATA := model_selftest regs_header regs_header_cc leaf_tmr_keep leaf_fifo_chk leaf_secded_masks tb_smoke_teamsim \
-	formal_props_teamsim \
+	formal_props_teamsim lint_planted \
 	%_iv %_icarus
 COV_TESTS = $(filter-out $(COV_NO_DATA),$(TESTS))
 
