@@ -108,7 +108,8 @@ $(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
 #     where a module needs only some of them
 #   unused-port: tk_coinc takes the whole link bundle of tk_top and needs neither the frame
 #     strobe nor the front-end flags, which the tower state already folds in
-#   arith-op-mismatch: part-select bases that multiply a slot number by a parameter
+#   arith-op-mismatch: part-select bases that multiply a slot number by a parameter, in
+#     tk_cfg_regs and tk_neuron_out
 SLANG_WAIVERS := -Wno-unused-net -Wno-unused-but-set-net -Wno-unused-subroutine \
 	-Wno-unused-port -Wno-arith-op-mismatch
 
@@ -119,6 +120,13 @@ $(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
 		> $(BUILD)/lint/slang_$*.log 2>&1; rc=$$?; cat $(BUILD)/lint/slang_$*.log; test $$rc -eq 0
 	@grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang_$*.log || \
 		{ echo "lint: slang warnings in the $* build"; exit 1; }
+
+# Slips planted in a copy of the RTL, which the waivers above must not hide
+TESTS += lint_planted
+
+.PHONY: test-lint_planted
+test-lint_planted:
+	@$(PYTHON) dv/lint/planted.py --build $(BUILD)/lint_planted
 
 # Build the top-level simulator first on every core, with the event files written
 # beside it, then the unit simulators one compile job each, so that the builds never
@@ -157,7 +165,7 @@ clean:
 # Verilator build leave no data, and neither does leaf_fifo_chk, which must stop
 # on a failed assertion.
 COV_NO_DATA := model_selftest regs_header regs_header_cc leaf_tmr_keep leaf_fifo_chk leaf_secded_masks tb_smoke_teamsim \
-	formal_props_teamsim \
+	formal_props_teamsim lint_planted \
 	%_iv %_icarus
 COV_TESTS = $(filter-out $(COV_NO_DATA),$(TESTS))
 
