@@ -109,9 +109,11 @@ $(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
 #   unused-port: tk_coinc takes the whole link bundle of tk_top and needs neither the frame
 #     strobe nor the front-end flags, which the tower state already folds in
 #   arith-op-mismatch: part-select bases that multiply a slot number by a parameter, in
-#     tk_cfg_regs and tk_neuron_out
+#     tk_cfg_regs and tk_neuron_out. A second pass checks this warning alone in every
+#     other file, because slang waives a warning by file only in that form.
 SLANG_WAIVERS := -Wno-unused-net -Wno-unused-but-set-net -Wno-unused-subroutine \
 	-Wno-unused-port -Wno-arith-op-mismatch
+SLANG_ARITH_FILES := rtl/tk_cfg_regs.v,rtl/tk_neuron_out.v
 
 $(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
 	@echo "lint: slang on the $* build"
@@ -120,6 +122,11 @@ $(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
 		> $(BUILD)/lint/slang_$*.log 2>&1; rc=$$?; cat $(BUILD)/lint/slang_$*.log; test $$rc -eq 0
 	@grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang_$*.log || \
 		{ echo "lint: slang warnings in the $* build"; exit 1; }
+	$(SLANG) --top $(TOP) -Irtl -f $(LINT_F_$*) $(MACRO_MODELS) -Wnone -Warith-op-mismatch \
+		--suppress-warnings $(SLANG_ARITH_FILES) > $(BUILD)/lint/slang_arith_$*.log 2>&1; \
+		rc=$$?; cat $(BUILD)/lint/slang_arith_$*.log; test $$rc -eq 0
+	@grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang_arith_$*.log || \
+		{ echo "lint: slang arith-op-mismatch warnings in the $* build"; exit 1; }
 
 # Slips planted in a copy of the RTL, which the waivers above must not hide
 TESTS += lint_planted

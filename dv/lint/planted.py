@@ -33,6 +33,15 @@ SLIPS = [
         "target": "lint-slang-shipped",
         "log": "slang_shipped.log",
     },
+    {
+        "name": "bare_carry",
+        "what": "the high-part sum adds the one-bit carry unwidened",
+        "file": "tk_counters_count.v",
+        "old": "high[HIGH_W-1:PART_W] + upper_carry",
+        "new": "high[HIGH_W-1:PART_W] + part_up[PART_W]",
+        "target": "lint-slang-shipped",
+        "log": "slang_arith_shipped.log",
+    },
 ]
 
 SETTLE_L2_BIT = 6
@@ -60,7 +69,7 @@ def high_sum_reported(log, line):
     return match.group(1) if match else ""
 
 
-CHECKS = {"settle": settle_reported, "high_sum": high_sum_reported}
+CHECKS = {"settle": settle_reported, "high_sum": high_sum_reported, "bare_carry": high_sum_reported}
 
 
 def copy_rtl(folder):
