@@ -19,6 +19,7 @@ int sm_state = SM_READ;
 int sm_index = 0;
 longint sm_due = 0;
 longint sm_read_at = 0;
+longint sm_write_at = -1;
 int sm_errors = 0;
 bit sm_stale = 0;
 bit sm_reported = 0;
@@ -107,6 +108,7 @@ always @(posedge clk) begin
         end else if (!busy) begin
           expect_write = 1;
           sm_corrected++;
+          sm_write_at = cycle;
           word_flips[sm_index] = 0;
           if (commit_inhibit && seq_drained >= 0 && seq_flush < 0) sm_copy_writes++;
           sm_next(cycle + 1);
@@ -338,6 +340,41 @@ task automatic test_scrub_meet();
   #1;
   if (sm_corrected != corrected_before + 1) fail("read word not written back by the scrubber");
   check_scrub_counts("after the host read");
+
+  // A read that starts a few cycles after the visit is still in flight when the
+  // write-back lands, and must return the word of its access cycle
+  $display("[%0d] host reads with the write-back landing around them", cycle);
+  begin
+    int met;
+    met = 0;
+    for (int delay = 0; delay < 6; delay++) begin
+      longint setup;
+      longint ready;
+      bit expect_count;
+      k = random_mapped();
+      wait_visit(k);
+      flip_bit(k, below(CODE_BITS));
+      rd_value(`TK_REG_CFG_ECC, ecc_before);
+      corrected_before = sm_corrected;
+      wait_visit(k);
+      repeat (delay) @(posedge clk);
+      #1;
+      setup = cycle;
+      rd_check(16'(word_addr(k)), shadow_img[k]);
+      ready = last_done;
+      if (sm_corrected != corrected_before + 1) fail("read word not written back by the scrubber");
+
+      // Count the read only when its setup cycle came before the write-back
+      expect_count = sm_write_at > setup;
+      if (expect_count && sm_write_at < ready) met++;
+      rd_check(`TK_REG_CFG_ECC, ecc_before + 32'(expect_count));
+      $display("[%0d] read %0d: setup to write-back %0d cycles, setup to PREADY %0d", cycle, delay,
+               sm_write_at - setup, ready - setup);
+    end
+    if (met == 0) fail("no write-back landed inside a host read");
+    $display("[%0d] %0d write-backs landed between a read's setup and its PREADY", cycle, met);
+  end
+  check_scrub_counts("after reads met by write-backs");
 
   $display("[%0d] scrub write-backs during a commit check and copy", cycle);
   write_random_config(100);
