@@ -1645,12 +1645,12 @@ Log pop and walk write-back in one cycle        Order free. Both take effect and
 Correction count read at c + 1                  Returns the value without the correction of cycle c
 Host weight write and scrub of one row          The host write is kept, the write-back is dropped
 Host shadow write during a scrub of the word    From the scrub read r to the write-back w, the host write is kept and the write-back dropped. The word is judged again at its next visit
-Host shadow read before a scrub write-back      Returns the corrected word and counts in CFG_ECC. The write-back still follows
+Shadow read set up before a scrub write-back    Returns the corrected word and counts in CFG_ECC, even where the write-back lands before its access cycle. The write-back still follows
 Commit check or copy and scrub of one word      Order free. Both read the corrected value, so the check and the active set are unaffected
 Host write, write-back and copy of one word     Cannot meet. The host write is held until the copy ends, and the write-back takes a free cycle of the copy
 Local reset of CFG during a scrub               The result and any write-back are dropped, and the scrubber restarts at word 0
 Uncorrectable word met by several readers       Each host read and commit check raises CFG_ECC, the scrubber only at its first visit
-Host weight read of a row being corrected       Returns the corrected row with NN_WSTATUS[0] set
+Host weight read of a row with a single error   Returns the corrected row with NN_WSTATUS[0] set. A read in the slot of the write-back returns the row as written, with NN_WSTATUS[0] clear
 NN_HOLD cleared during a weight write           The accepted write completes
 PPS restart and mission time strobe, one cycle  The restart uses the older pending value, the new one stays pending
 Two events deciding in cycles two apart         Both decided; prescale counts seen by the second include the first
