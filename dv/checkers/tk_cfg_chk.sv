@@ -48,9 +48,28 @@ module tk_cfg_chk (
   logic reset_seen = 1'b0;
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
-  // APB response only in the access phase
+  // Allow PREADY and a health or weight request for a transfer that the master
+  // dropped before its end, up to its answer or the unit's reset. A master reset
+  // by the pin rst_n drops PSEL two cycles before the synchronized reset reaches
+  // the unit, which may answer the transfer in between.
+  logic transfer_open_reg;
+  logic transfer_cut_reg;
+  wire  transfer_done = s_apb_psel && s_apb_penable && s_apb_pready;
+  wire  transfer_cut = transfer_cut_reg || (transfer_open_reg && !s_apb_psel);
+
+  always @(posedge clk) begin
+    if (!rst_n || local_rst_i) begin
+      transfer_open_reg <= 1'b0;
+      transfer_cut_reg  <= 1'b0;
+    end else begin
+      transfer_open_reg <= s_apb_psel && !transfer_done;
+      transfer_cut_reg  <= transfer_cut && !s_apb_pready;
+    end
+  end
+
+  // APB response only in the access phase or for a cut transfer
   a_ready_access :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_apb_pready |-> s_apb_psel && s_apb_penable)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_apb_pready |-> (s_apb_psel && s_apb_penable) || transfer_cut)
   else $error("%m: PREADY outside an access phase");
 
   a_error_ready :
@@ -154,13 +173,13 @@ module tk_cfg_chk (
   ))
   else $error("%m: weight request dropped before its acknowledge");
 
-  // Health and weight requests start only in the access phase of a transfer
+  // Health and weight requests start only in the access phase of a transfer or for a cut one
   a_request_access :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || local_rst_i) $rose(
       rate_rd_req_o
   ) || $rose(
       wt_req_o
-  ) |-> s_apb_psel && s_apb_penable)
+  ) |-> (s_apb_psel && s_apb_penable) || transfer_cut)
   else $error("%m: health or weight request outside an APB access");
 
   // Heartbeat, missing only while a stuck scrubber waits for its local reset

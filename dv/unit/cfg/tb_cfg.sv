@@ -711,6 +711,7 @@ module tb_cfg;
   `include "tb_cfg_scrub_tests.svh"
   `include "tb_cfg_harden_tests.svh"
   `include "tb_cfg_check_tests.svh"
+  `include "tb_cfg_transfer_tests.svh"
 
   initial begin
     int seed = 1;
@@ -741,6 +742,7 @@ module tb_cfg;
       "cfg_copy_upset": test_copy_upset();
       "cfg_check_upset": test_check_upset();
       "cfg_read_upset": test_read_upset();
+      "cfg_reset_transfer": test_reset_transfer();
       default: fail({"unknown test ", test_name});
     endcase
     if (heartbeat_gap_max > 64 && !stuck_expected) fail($sformatf("heartbeat gap of %0d cycles", heartbeat_gap_max));

@@ -175,18 +175,40 @@ endtask
 int spurious_requests = 0;
 bit rate_req_prev = 0, wt_req_prev2 = 0;
 
+// Follow a transfer that the master dropped before its end, which the unit
+// may still carry on with until its answer or the unit's reset
+bit bus_open = 0, bus_cut_held = 0;
+bit [15:0] bus_addr = 0;
+wire bus_cut = bus_cut_held || (bus_open && !psel);
+
+always @(posedge clk) begin
+  if (!rst_n || local_rst) begin
+    bus_open <= 0;
+    bus_cut_held <= 0;
+  end else begin
+    bus_open <= psel && !(penable && pready);
+    bus_cut_held <= bus_cut && !pready;
+  end
+  if (psel) bus_addr <= paddr;
+end
+
+function automatic bit rate_addr_ok(bit [15:0] a);
+  return a >= 16'h0800 && a < 16'h0B00;
+endfunction
+
 always @(posedge clk) begin
   if (wt_store && wt_req && wt_write && (l1_ack || l2_ack) && !l1_err && !l2_err)
     wt_rows[wt_addr] = wt_wdata;
 
-  // A request starts only in the access phase of its own register
+  // A request starts only in the access phase of its own register, or for a cut one
   if (rst_n && !local_rst) begin
-    if (rate_req && !rate_req_prev && !(psel && penable && paddr >= 16'h0800 && paddr < 16'h0B00))
-    begin
+    if (rate_req && !rate_req_prev && !(psel && penable && rate_addr_ok(paddr)) &&
+        !(bus_cut && rate_addr_ok(bus_addr))) begin
       spurious_requests++;
       fail("health request without a health status access");
     end
-    if (wt_req && !wt_req_prev2 && !(psel && penable && paddr == `TK_REG_NN_WCMD)) begin
+    if (wt_req && !wt_req_prev2 && !(psel && penable && paddr == `TK_REG_NN_WCMD) &&
+        !(bus_cut && bus_addr == `TK_REG_NN_WCMD)) begin
       spurious_requests++;
       fail("weight request without a weight command");
     end

@@ -7,7 +7,7 @@ include dv/unit/run.mk
 
 CFG_TESTS := cfg_regs cfg_errors cfg_commit cfg_refuse cfg_safe cfg_reset cfg_upset cfg_random \
 	cfg_scrub cfg_scrub_meet cfg_flop_upset cfg_refuse_timing cfg_apb_upset cfg_copy_upset \
-	cfg_check_upset cfg_read_upset
+	cfg_check_upset cfg_read_upset cfg_reset_transfer
 CFG_FAULT_TESTS := cfg_crc_fault cfg_stuck
 TESTS += $(CFG_TESTS) $(CFG_FAULT_TESTS)
 
@@ -18,6 +18,7 @@ CFG_RTL := rtl/tk_cfg.v rtl/tk_cfg_apb.v rtl/tk_cfg_regs.v rtl/tk_cfg_commit.v r
 CFG_DEPS := $(CFG_RTL) rtl/tk_defs.vh rtl/tk_cfg_map.vh rtl/tk_secded_width.vh \
 	dv/unit/cfg/tb_cfg.sv dv/unit/cfg/tb_cfg_model.svh dv/unit/cfg/tb_cfg_tests.svh \
 	dv/unit/cfg/tb_cfg_scrub_tests.svh dv/unit/cfg/tb_cfg_harden_tests.svh dv/unit/cfg/tb_cfg_check_tests.svh \
+	dv/unit/cfg/tb_cfg_transfer_tests.svh \
 	dv/tb/tb_stuck_cfg.svh \
 	dv/checkers/tk_cfg_chk.sv
 # Compile without optimization. The test sequence becomes one coroutine of
