@@ -93,6 +93,16 @@ TESTS += tb_global_reset_init
 test-tb_global_reset_init: $(BUILD)/model/global_reset_mid.stim
 	@$(call tb_run,tb_global_reset_init,global_reset_mid,+global_reset_at=200)
 
+# Global reset in the cycle after the setup phase of an ID read, with PSEL and PENABLE dropped
+# at once as a master on the same rst_n does, so the slave answers with PSEL low
+TESTS += tb_reset_transfer
+PREBUILD += $(BUILD)/model/reset_transfer.stim
+
+test-tb_reset_transfer: $(BUILD)/model/reset_transfer.stim
+	@$(call tb_run,tb_reset_transfer,reset_transfer,+global_reset_at=1600 +global_reset_drop)
+
+.PHONY: test-tb_reset_transfer
+
 # Upsets every 250 cycles into triplets and weight words during the neural case, whose
 # expectations are exact, and the full two million cycles under test-long
 test-tb_upset: $(BUILD)/model/neural.stim

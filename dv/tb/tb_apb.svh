@@ -88,6 +88,15 @@ task apb_hold_pins;
   end
 endtask
 
+// Drop the bus at once, as a master reset by the same rst_n does
+task apb_drop_pins;
+  begin
+    s_apb_psel <= 1'b0;
+    s_apb_penable <= 1'b0;
+    apb_state = APB_IDLE;
+  end
+endtask
+
 // Check a completed queued access
 task apb_check(input integer ticket);
   integer slot;

@@ -201,6 +201,7 @@ module tb;
   // Global reset checks
   localparam INIT_CYCLES = 455;
   integer global_reset_at;
+  reg global_reset_drop;
   integer pass_number;
 
   // Readout levels, driven once per cycle. Verilator keeps one pending value per
@@ -560,6 +561,9 @@ module tb;
       if (global_reset_at > 0 && pass_number == 0 && cyc == global_reset_at) begin
         $display("[%0d] global reset in mid-traffic, PSEL %0d PENABLE %0d TVALID %0d TREADY %0d", cyc,
                  s_apb_psel, s_apb_penable, m_axis_tvalid, m_axis_tready);
+        if (global_reset_drop && !s_apb_psel) begin
+          tb_fail("no transfer on the bus to drop at the global reset");
+        end
         rst_n <= 1'b0;
         pass_abort = 1'b1;
         quiesce = 1'b1;
@@ -589,6 +593,7 @@ module tb;
       readout_i <= ro_level;
       wd_drive(cyc);
       if (!quiesce) apb_step(cyc);
+      else if (global_reset_drop) apb_drop_pins;
       else apb_hold_pins;
       link_drive(cyc);
       if (end_reached || tready_policy == 0) m_axis_tready <= 1'b1;
@@ -1272,6 +1277,7 @@ module tb;
     exp_path = 0;
     force_invariant = 1'b0;
     global_reset_at = 0;
+    global_reset_drop = 1'b0;
     upset_used_words = `TK_BANK_ROWS;
     allow_cut = 1'b0;
     if (!$value$plusargs("name=%s", test_name)) test_name = "tb";
@@ -1283,6 +1289,7 @@ module tb;
     end
     if ($test$plusargs("invariant_only")) force_invariant = 1'b1;
     if (!$value$plusargs("global_reset_at=%d", global_reset_at)) global_reset_at = 0;
+    if ($test$plusargs("global_reset_drop")) global_reset_drop = 1'b1;
     if (!$value$plusargs("max_cycles=%d", watchdog_limit)) watchdog_limit = 5000000;
     if (!$value$plusargs("upset_words=%d", upset_used_words)) upset_used_words = `TK_BANK_ROWS;
     if (!$value$plusargs("upset_every=%d", plus_upset_every)) plus_upset_every = 0;
