@@ -6,7 +6,8 @@ set_propagated_clock [all_clocks]
 
 set report_file $::env(REPORTS_DIR)/signoff.rpt
 set drc_file $::env(REPORTS_DIR)/signoff_drc.rpt
-file delete -force $report_file $drc_file
+set async_file $::env(REPORTS_DIR)/signoff_async.json
+file delete -force $report_file $drc_file $async_file
 
 # Extract the routed wires
 puts "signoff: extracting $::env(DESIGN_NAME)"
@@ -75,4 +76,37 @@ foreach corner $::env(CORNERS) {
     report_checks -corner $corner -path_delay min -format full_clock_expanded \
         > $::env(REPORTS_DIR)/signoff_hold_$corner.rpt
 }
+
+# Keep every path from the asynchronous inputs
+# The names follow tk_top.sdc. The paths of each corner and check go into one
+# JSON file with the list of ports, so that a port without a timed path shows.
+set async_names {readout_i* pps_i busy_i}
+if {$::env(DESIGN_NAME) eq "tk_top"} {
+    lappend async_names rst_n
+}
+set async_ports [get_ports -quiet $async_names]
+set port_names {}
+foreach port $async_ports {
+    lappend port_names "\"[get_full_name $port]\""
+}
+set sections {}
+if {[llength $async_ports] > 0} {
+    foreach corner $::env(CORNERS) {
+        foreach check {max min} {
+            set part_file $::env(REPORTS_DIR)/signoff_async_part.json
+            report_checks -from $async_ports -corner $corner -path_delay $check -format json \
+                -group_path_count 100000 -endpoint_path_count 1 > $part_file
+            set part_handle [open $part_file r]
+            lappend sections "\"$corner $check\": [string trim [read $part_handle]]"
+            close $part_handle
+            file delete $part_file
+        }
+    }
+}
+set handle [open $async_file w]
+puts $handle "\{\"design\": \"$::env(DESIGN_NAME)\","
+puts $handle "\"ports\": \[[join $port_names {, }]\],"
+puts $handle "\"paths\": \{[join $sections ",\n"]\}\}"
+close $handle
+puts "signoff: [llength $async_ports] asynchronous inputs in $async_file"
 puts "signoff: figures in $report_file"

@@ -5,7 +5,9 @@
 # taken from the area of the die, so their slack strays from that aim path by
 # path. Build for 1.00 ns beyond the setup uncertainty of tk_top.sdc, so that
 # units keep the 0.5 ns that make synth asks for at 10.42 ns. The reports and
-# the layout use tk_top.sdc alone.
+# the layout use tk_top.sdc alone. Its limits on the asynchronous inputs leave
+# out the clock latency and with it this uncertainty, which they do not need,
+# because each of those paths holds at most one gate.
 set_clock_uncertainty -setup 1.25 [get_clocks clk]
 
 # Time tag

@@ -26,10 +26,24 @@ set_input_delay -min 0.50 -clock clk $inputs
 set_output_delay -max 3.10 -clock clk [all_outputs]
 set_output_delay -min -0.50 -clock clk [all_outputs]
 
-# Cut the asynchronous inputs
-# The specification makes rst_n, readout_i, pps_i and busy_i asynchronous to
-# clk. Each one enters through a two-flop synchronizer, so no path from them has
-# a cycle to meet and only the synchronizer's own settling time counts.
+# Bound the asynchronous inputs
+# rst_n, readout_i, pps_i and busy_i have no clock relation at the pin, so they
+# carry no input delay and the limits below count from the pin itself. Each one
+# reaches only its synchronizer, so its paths end at the first flop.
 if {[llength $async_inputs] > 0} {
-    set_false_path -from $async_inputs
+    set_input_delay 0.00 -clock clk $async_inputs
+
+    # Limit the path from each pin to its first flop to 2.00 ns, about a fifth
+    # of the cycle. The three copies of a voted synchronizer and the A and B
+    # readouts of a tile then see an edge within 2 ns of each other, and the
+    # pin rules of the specification, which count whole cycles from the pin,
+    # hold. The clock latency is left out, because a unit laid out alone has
+    # its own clock tree and not that of the top.
+    set_max_delay 2.00 -ignore_clock_latency -from $async_inputs
+
+    # Replace the hold check by a floor of 0 ns, because an asynchronous edge
+    # has no hold relation to the clock. A hold check against the propagated
+    # clock would have repair pad each net past the clock latency of the fast
+    # corner, which takes most of the limit at the slow corner.
+    set_min_delay 0.00 -ignore_clock_latency -from $async_inputs
 }

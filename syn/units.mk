@@ -11,6 +11,10 @@ PNR_UNITS := tk_input_cond tk_link_rx tk_health_mon tk_coinc tk_spike_enc tk_neu
 PNR_PROOF_UNITS := tk_health_mon tk_coinc tk_neuron_l1 tk_neuron_l2 tk_cfg
 pnr_defines = $(if $(filter $(PNR_PROOF_UNITS),$(1)),TK_PROOF,)
 
+# Require timed paths from the asynchronous inputs (readout_i, busy_i and
+# pps_i) in the sign-off reports of these units
+PNR_ASYNC_UNITS := tk_input_cond tk_trigger tk_counters
+
 # Upset every unit that holds triplicated registers
 GATES_UPSET_UNITS := $(filter-out tk_health_rate,$(PNR_UNITS))
 
