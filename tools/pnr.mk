@@ -32,6 +32,7 @@ pnr:
 	done
 	@$(MAKE) --no-print-directory equiv; status=$$?; \
 	$(PYTHON) syn/check_layout.py --macros $(subst $(space),$(comma),$(PNR_MACROS)) \
+		--async-units $(subst $(space),$(comma),$(PNR_ASYNC_UNITS)) \
 		$(foreach u,$(PNR_UNITS),$(call pnr_reports,$(u))) || status=1; \
 	exit $$status
 
