@@ -42,7 +42,7 @@ Verification
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
 - The model refuses a window that closes during a trigger reset, because the specification leaves it open. It takes HM_WINDOW and the health thresholds from the cycle after the flush, and ``busy_i`` covers the mask updates after the safe load of ``tb_safe_mode`` for that reason.
 - QUEUE_ECC_COUNT, FLIGHT_ECC_COUNT, FAULT_ECC_COUNT and MASKLOG_ECC_COUNT are read at the top level only by ``tb_upset_queue_ecc``, ``tb_upset_flight_ecc`` and ``tb_upset_log_walk``, and the corrected rows of NN_ECC_COUNT after planted errors only by ``tb_upset_weight_writeback``. Their expected values are the numbers of single flips that each case places, counted in the case file, because the model does not compute these counts. RATE_ECC_COUNT (in ``tb_upset_rate_ecc``, ``tb_upset_rate_ecc_reset`` and ``tb_upset_ecc_count``) and the uncorrectable rows of NN_ECC_COUNT (in the ``tb_weights_uncorr_*`` cases) come from the model. The corrected-word pulses are checked cycle by cycle in ``leaf_log_fifo``, ``fault_mgr``, ``evt_out_upset`` and ``trigger_upset``, per visit in ``health_mon``, and the register reads in ``cfg_regs``.
-- The model writes a host weight row in the first slot of the row at least two cycles after the NN_WCMD write starts, while the specification gives the first slot at least 4 cycles after its PENABLE cycle, which is five after the start. Where the slot falls two to four cycles after the start, the model writes the row 16 cycles early. Two of the four rewrites of ``tb_weights_uncorr_accept`` fall so. The case passes because the tick read in that slot is held and lies in no event's window, and NN_INVALID is read 98 cycles after the start. The edge at which NN_INVALID clears after the rewrite of the last marked row is read about 98 cycles later at the top level, because the bus is busy with the write, and the step of the corrected half of NN_ECC_COUNT is checked by the model's self-test only.
+- The ``tb_weights_uncorr_*`` cases read NN_INVALID 98 cycles after the NN_WCMD write of a rewrite starts, because the bus is busy with the write, so the edge at which NN_INVALID clears after the rewrite of the last marked row is not read at the top level. The step of the corrected half of NN_ECC_COUNT is checked by the model's self-test only.
 - The fault and mask log walks meet random pushes, pops and bit flips only in ``leaf_log_fifo``. The ``fault_mgr`` and ``health_mon`` tests flip log entries in directed cases.
 - No top-level case raises CFG_ECC, WEIGHT_ECC or FLIGHT_ECC together with a watchdog fault, so the mixed order of the fault log is tested only in the ``fault_mgr`` unit test, which raises all sources in one cycle.
 - The stuck-state hooks and ``force_cfg`` turn every assertion off for a few cycles around a deposit, because the triplet checkers see three copies change with no load.

@@ -227,9 +227,10 @@ def row_position(layer, row):
 
 
 def write_slot(layer, row, request):
-    """First slot of a row at least two cycles after its write command starts."""
+    """First slot of a row at least 4 cycles after the PENABLE cycle of a write command that starts at request."""
     phase = (4 + row) % TICK if layer else row >> 2
-    cycle = request + 2
+    enable = request + 1
+    cycle = enable + 4
     return cycle + (phase - cycle) % TICK
 
 

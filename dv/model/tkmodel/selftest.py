@@ -21,6 +21,7 @@ from .neural import (
     row_slot,
     tick_held_by,
     weight_faults,
+    write_slot,
 )
 from .watchdog import FaultLog, WEIGHT_ECC
 from .stim import Stim
@@ -255,7 +256,8 @@ def test_lost_rows():
         log.raise_fault(cycle + 1, 5 + layer, WEIGHT_ECC)
     check("fault entry written at n + 6", log.entries()[0], [(1632, 5, WEIGHT_ECC, 0)])
 
-    # Rewrite requested in 2000 lands in the slot at 2010, which tick 124 reads
+    # A rewrite starting in 2000 has its PENABLE cycle in 2001, so it takes the first
+    # slot of phase 10 from 2005 on, which is 2010, read for tick 124
     lost.rewritten(2000)
     check("rewrite slot", lost.rewrite, 2010)
     check("last tick before rewrite", (lost.lost(123), lost.invalid(123)), (True, True))
@@ -263,6 +265,18 @@ def test_lost_rows():
     check("NN_INVALID in the write cycle", nn_invalid_at([lost], 2010), 1 << 3)
     check("NN_INVALID from w + 1", nn_invalid_at([lost], 2011), 0)
     check("count kept after rewrite", nn_ecc_count_at([lost], 2011), 1 << 16)
+
+    # A start in 2005 still makes the slot at 2010, four cycles after PENABLE in 2006.
+    # A start in 2006 is one cycle late for it and waits for 2026, read for tick 125.
+    check("rewrite started 2005", write_slot(0, 40, 2005), 2010)
+    check("rewrite started 2006", write_slot(0, 40, 2006), 2026)
+    lost.rewritten(2006)
+    check("late rewrite, tick 124 still lost", (lost.lost(124), lost.lost(125)), (True, False))
+    check("late rewrite, NN_INVALID", (nn_invalid_at([lost], 2026), nn_invalid_at([lost], 2027)), (1 << 3, 0))
+
+    # Layer-2 row 12 has phase 0, so starts in 2011 and 2012 take the slots at 2016 and 2032
+    check("layer-2 rewrite started 2011", write_slot(1, 12, 2011), 2016)
+    check("layer-2 rewrite started 2012", write_slot(1, 12, 2012), 2032)
 
     # Layer-1 row 5 (position 1) read in 1617 and marked in 1621, before the layer-1
     # update of tick 99, so tick 99 is invalid but keeps the row
