@@ -1,10 +1,12 @@
 # Block-level transaction model
 
-from bisect import bisect_left
+from bisect import bisect_left, bisect_right
 
 from . import config as C
 from .config import Config
 from .crc import crc32_words
+from .frontend import RESET_LENGTH as HEALTH_RESET_LENGTH
+from .frontend import SWEEP
 from .frontend import (
     HealthMonitor,
     MaskTimeline,
@@ -71,6 +73,42 @@ RANDOM_WORD_BOUND = 64
 
 class ModelError(Exception):
     pass
+
+
+def mask_request_start(differs, free, cleared, resets, limit):
+    """First cycle s from free on in which the engine finds mask_request raised, and the cycle it rose.
+
+    mask_request takes the outcome of each sweep end e (differs(e)) from e + 1,
+    counting sweep ends from cleared on, the cycle after the copy that last
+    applied the mask. A local reset of the monitor clears it, and a sweep end
+    inside the reset sets nothing. The engine takes a request raised in cycle
+    s - 1 at s. Returns (None, None) if no request is raised before limit.
+    """
+    spans = [(start, start + HEALTH_RESET_LENGTH) for start in resets]
+
+    def in_reset(low, high):
+        return any(a <= high and low < b for a, b in spans)
+
+    def sets(e):
+        return e >= cleared and not in_reset(e, e) and differs(e)
+
+    def rise_of(e):
+        while sets(e - SWEEP) and not in_reset(e - SWEEP, e - 1):
+            e -= SWEEP
+        return e + 1
+
+    # Raised in cycle free - 1 by the last sweep end before it
+    last = free - 2 - (free - 2 - (SWEEP - 1)) % SWEEP
+    while last >= cleared and in_reset(last, last):
+        last -= SWEEP
+    if last >= cleared and sets(last) and not in_reset(last + 1, free - 2):
+        return free, rise_of(last)
+
+    # Otherwise raised by a later sweep end
+    for e in range(last + SWEEP, limit, SWEEP):
+        if sets(e):
+            return e + 2, e + 1
+    return None, None
 
 
 class Event:
@@ -311,24 +349,23 @@ class Model:
         safes = sorted([(cycle, True) for cycle in stim.safe_requests] +
                        [(cycle, False) for cycle, _ in self.watchdog.safe_loads] +
                        [(cycle, False) for cycle in self.crc_requests])
+
+        # Staged masks after each change, from the cycle it takes effect
         changes = sorted((visit + 3, r, bit) for visit, r, bit in self.health.staged_changes)
+        change_cycles = []
+        snapshots = []
         staged = [0] * C.N_RO
-        applied = 0
+        for cycle, r, bit in changes:
+            staged[r] = bit
+            if change_cycles and change_cycles[-1] == cycle:
+                snapshots[-1] = list(staged)
+            else:
+                change_cycles.append(cycle)
+                snapshots.append(list(staged))
 
         def staged_at(cycle):
-            nonlocal applied
-            while applied < len(changes) and changes[applied][0] <= cycle:
-                _, r, bit = changes[applied]
-                staged[r] = bit
-                applied += 1
-            return staged
-
-        def mask_rise(after, active):
-            first = after + (255 - after) % 256
-            for sweep_end in range(first, self.end + 1024, 256):
-                if staged_at(sweep_end) != active:
-                    return sweep_end + 1
-            return None
+            i = bisect_right(change_cycles, cycle) - 1
+            return snapshots[i] if i >= 0 else [0] * C.N_RO
 
         masks = MaskTimeline()
         active = [0] * C.N_RO
@@ -336,21 +373,26 @@ class Model:
         commits = []
         refusals = []
         free = 0
+        cleared = 0
         host_next = 0
         safe_next = 0
-        pending_mask = mask_rise(0, active)
+        resets = self.watchdog.health_resets
+        limit = self.end + 1024
         while True:
+            mask_start, mask_request = mask_request_start(
+                lambda e: staged_at(e) != active, free, cleared, resets, limit
+            )
             requests = []
             if safe_next < len(safes):
-                requests.append(safes[safe_next][0])
+                requests.append(max(free, safes[safe_next][0] + 1))
             if host_next < len(hosts):
-                requests.append(hosts[host_next][0])
-            if pending_mask is not None:
-                requests.append(pending_mask)
+                requests.append(max(free, hosts[host_next][0] + 1))
+            if mask_start is not None:
+                requests.append(mask_start)
             if not requests:
                 break
-            start = max(free, min(requests) + 1)
-            join = pending_mask is not None and pending_mask < start
+            start = min(requests)
+            join = mask_start == start
             if safe_next < len(safes) and safes[safe_next][0] < start:
                 commit = Commit("safe", safes[safe_next][0], start, mask=join)
                 commit.builtin = builtin_set(current)
@@ -366,7 +408,7 @@ class Model:
                     current = cfg
                 host_next += 1
             else:
-                commit = Commit("mask", pending_mask, start)
+                commit = Commit("mask", mask_request, start)
             if commit.inhibit is None:
                 refusals.append(commit)
                 free = commit.check_end + 1
@@ -381,7 +423,7 @@ class Model:
                     if snapshot[r] != active[r]:
                         masks.set(r, commit.copy + 1, snapshot[r])
                 active = snapshot
-                pending_mask = mask_rise(commit.copy + 1, active)
+                cleared = commit.copy + 1
             free = commit.settle_end + 1
 
         self.masks = masks

@@ -8,7 +8,7 @@ import numpy as np
 from . import config as C
 from .crc import crc8, crc32_bytes, crc32_words, words_to_bytes
 from .frontend import COUNT_WORD, HIGH_WORD, LAST_WORD, HealthMonitor, ecc_count_at
-from .model import Model
+from .model import Model, mask_request_start
 from .intervals import Lookup
 from .neural import (
     LostRow,
@@ -353,6 +353,59 @@ def test_hold_spans():
     check("ticks held by 16k + 16 to 16k + 19", held, [-2, -1, 0, 1])
 
 
+def test_mask_requests():
+    print("Mask requests")
+
+    # Sweep ends fall at 256k + 255, and a request raised by the one at e rises in e + 1
+    def differ_at(*ends):
+        return lambda e: e in ends
+
+    always = lambda e: True
+    check("idle engine takes the first rise", mask_request_start(differ_at(511, 767), 0, 0, [], 4096), (513, 512))
+    check("busy engine, request still raised", mask_request_start(lambda e: e >= 511, 1500, 0, [], 4096), (1500, 512))
+
+    # Raised at 512 and withdrawn at 768, because the masks agree at the sweep end at 767
+    check("withdrawn before the engine is free", mask_request_start(differ_at(511), 1500, 0, [], 4096), (None, None))
+    check("raised again at 1280", mask_request_start(differ_at(511, 1279), 1500, 0, [], 4096), (1500, 1280))
+    check("withdrawn, raised after the engine is free", mask_request_start(differ_at(511, 1535), 1500, 0, [], 4096), (1537, 1536))
+
+    # The sweep end at 1279 raises the request in 1280, which an engine free from 1281 sees
+    check("raised in the last busy cycle", mask_request_start(differ_at(1279), 1281, 0, [], 4096), (1281, 1280))
+    check("raised in the first free cycle", mask_request_start(differ_at(1279), 1280, 0, [], 4096), (1281, 1280))
+
+    # A monitor reset in 1100 to 1115 clears the request, and 1279 raises it again
+    check("reset clears, next sweep end raises", mask_request_start(always, 1500, 0, [1100], 4096), (1500, 1280))
+
+    # A reset in 1400 to 1415 clears it after 1279 raised it, and 1535 raises it again
+    check("reset just before the engine is free", mask_request_start(always, 1500, 0, [1400], 4096), (1537, 1536))
+
+    # A reset over the sweep end at 1279 (1270 to 1285) sets nothing there
+    check("sweep end inside a reset", mask_request_start(differ_at(1279, 1535), 1300, 0, [1270], 4096), (1537, 1536))
+
+    # A copy in 1299 cleared the request, so only sweep ends from 1300 on count
+    check("copy clears the request", mask_request_start(always, 1300, 1300, [], 4096), (1537, 1536))
+
+    # Readout 7 high from 2916 (origin 2816) is stuck at its visit in 5127, so the sweep end at 5375
+    # raises the request in 5376, while the host sequence taken at 5278 runs to 6317
+    def host_over_rise(low):
+        stim = Stim("mask")
+        stim.field(C.HM_STUCK, 0, 24, 2048)
+        stim.commit()
+        origin = stim.begin()
+        stim.ro_set(origin + 100, 7, 1)
+        stim.timed_wr(5276, C.CTRL, 1)
+        if low is not None:
+            stim.ro_set(low, 7, 0)
+        stim.end(8000)
+        model = Model(stim).run()
+        return [(c.kind, c.request, c.start) for c in model.commits]
+
+    check("request kept to the end of the host sequence", host_over_rise(None), [("host", 5277, 5278), ("mask", 5376, 6318)])
+
+    # Low from 5400 unsticks the readout at its visit in 5639, so the sweep end at 5887 withdraws the request
+    check("request withdrawn during the host sequence", host_over_rise(5400), [("host", 5277, 5278)])
+
+
 def main():
     test_crc()
     test_neuron()
@@ -360,6 +413,7 @@ def main():
     test_delays()
     test_health()
     test_lost_rows()
+    test_mask_requests()
     test_hold_spans()
     if failures:
         print("FAIL model_selftest: %d checks failed" % len(failures))
