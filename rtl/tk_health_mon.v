@@ -194,6 +194,13 @@ module tk_health_mon #(
       .mismatch_o(control_mismatch)
   );
 
+  // Stage valids and indices of the visit pipeline, declared here for the read hold, the
+  // write-back and the flag update
+  wire add_valid_reg;
+  wire [IDX_W-1:0] add_idx_reg;
+  wire class_valid_reg;
+  wire [IDX_W-1:0] class_idx_reg;
+
   // Front triplet: the visit valid and the register read pipeline
   localparam FR_VISIT = 0;
   localparam FR_BUSY = 1;
@@ -215,7 +222,16 @@ module tk_health_mon #(
   wire hm_decode_zero_reg = front_q[FR_DECODE_ZERO];
   wire hm_ack_zero_reg = front_q[FR_ACK_ZERO];
   wire hm_in_range = rate_rd_addr_i < N_RO_IDX;
-  wire hm_issue = rate_rd_req_i && !hm_busy_reg && !sweep_slot && init_done && !hm_rst;
+
+  // Hold a register read while a visit of its readout is in cycles v to v + 2, because a read
+  // issued there takes the word from before the write-back and answers after v + 3. One issued
+  // at v - 1 answers at v + 2, when the old word is still the one due.
+  wire hm_visit_hit = visit_reg && (sweep_phase == rate_rd_addr_i);
+  wire hm_add_hit = add_valid_reg && (add_idx_reg == rate_rd_addr_i);
+  wire hm_class_hit = class_valid_reg && (class_idx_reg == rate_rd_addr_i);
+  wire hm_in_flight = hm_visit_hit || hm_add_hit || hm_class_hit;
+  wire hm_issue = rate_rd_req_i && !hm_busy_reg && !sweep_slot && !hm_in_flight && init_done &&
+      !hm_rst;
   wire front_mismatch;
   reg [FRONT_W-1:0] front_next;
 
@@ -243,10 +259,6 @@ module tk_health_mon #(
       .q_o       (front_q),
       .mismatch_o(front_mismatch)
   );
-
-  // Classification stage valid and index, declared here for the write-back and flag update
-  wire class_valid_reg;
-  wire [IDX_W-1:0] class_idx_reg;
 
   // Rate memory: the sweep reads in its slots, register reads in the spare ones. The sweep
   // also reads during a local reset, because the first visits after it need the kept words.
@@ -455,7 +467,7 @@ module tk_health_mon #(
       .mismatch_o(add_mismatch)
   );
 
-  wire [IDX_W-1:0] add_idx_reg = add_q[AD_IDX+:IDX_W];
+  assign add_idx_reg = add_q[AD_IDX+:IDX_W];
   wire add_fresh_reg = add_q[AD_FRESH];
   wire add_warm_reg = add_q[AD_WARM];
   wire [PRE_W-1:0] add_pre_reg = add_q[AD_PRE+:PRE_W];
@@ -539,8 +551,6 @@ module tk_health_mon #(
   wire [HIGH_W-1:0] add_high_step = add_fresh_reg ? add_high_old : add_high_inc;
   wire [HIGH_W-1:0] add_high = (add_all_high_reg && !add_cold) ? add_high_step : {HIGH_W{1'b0}};
   wire [RATE_W-1:0] add_last = (add_cold || last_bad) ? {RATE_W{1'b0}} : word_last;
-
-  wire add_valid_reg;
 
   // Classification stage, triplicated
   localparam CL_IDX = 0;

@@ -94,6 +94,27 @@ module tk_health_mon_chk #(
   assert property (@(posedge clk) rst_n && rate_rd_ack_o |=> !rate_rd_ack_o)
   else $error("%m: rate_rd_ack_o longer than one cycle");
 
+  // Bound the wait of a register read. It starts with the request, or at cycle s + 259 of a
+  // monitor reset that ends at s, and covers the sweep slots and a visit of the readout in
+  // flight (three cycles) before the issue, and the three cycles from the issue to the ack.
+  localparam int INIT_WAIT = 259;
+  localparam int READ_WAIT_MAX = N_RO + 6;
+
+  int init_age;
+  int read_wait;
+  always @(posedge clk) begin
+    if (!rst_n || local_rst_i) init_age <= 0;
+    else if (init_age < INIT_WAIT) init_age <= init_age + 1;
+    if (!rst_n || local_rst_i || !rate_rd_req_i || rate_rd_ack_o) read_wait <= 0;
+    else if (init_age >= INIT_WAIT) read_wait <= read_wait + 1;
+  end
+  a_read_wait :
+  assert property (@(posedge clk) rst_n && !local_rst_i && rate_rd_req_i |-> read_wait <= READ_WAIT_MAX)
+  else $error("%m: register read not acknowledged within %0d cycles", READ_WAIT_MAX);
+  a_read_after_reset :
+  assert property (@(posedge clk) rst_n && hm_issue |-> init_age >= INIT_WAIT)
+  else $error("%m: register read issued before cycle s + %0d of a monitor reset", INIT_WAIT);
+
   // Keep register reads out of the sweep slots
   a_read_slot :
   assert property (@(posedge clk) rst_n |-> !(sweep_slot && hm_issue))
