@@ -195,6 +195,11 @@ module tk_health_mon_tb;
   bit checks_off = 0;
   int read_wait;
   int reads_checked;
+  longint read_start_at = -1;
+  int read_start_addr;
+  longint read_ack_cycle;
+  int read_ack_data;
+  int read_ack_wait;
   int log_entries_checked;
   int upsets_done;
   int mismatch_cycles;
@@ -518,12 +523,19 @@ module tk_health_mon_tb;
     end
   endtask
 
-  // Register reads of HM_STATUS at random times and addresses
+  // Register reads of HM_STATUS at random times and addresses, or at a set cycle
   task automatic drive_read();
     if (read_busy && read_done) begin
       read_busy   = 0;
       read_done   = 0;
       rate_rd_req = 1'b0;
+    end
+    if (!read_busy && cycle == read_start_at) begin
+      read_busy = 1;
+      read_wait = 0;
+      rate_rd_req = 1'b1;
+      rate_rd_addr = 8'(read_start_addr);
+      read_hist.delete();
     end
     if (read_enable && !read_busy && rst_n && !local_rst && ($urandom % 50) == 0) begin
       read_busy = 1;
@@ -534,7 +546,8 @@ module tk_health_mon_tb;
     end
   endtask
 
-  // Check a read at its acknowledge against the count visible three cycles before
+  // Check a read at its acknowledge against the count of that cycle. The configuration slave
+  // raises PREADY in the next cycle, so the acknowledge cycle is the access cycle.
   task automatic check_read();
     int expect_value;
     if (!rst_n) return;
@@ -547,12 +560,15 @@ module tk_health_mon_tb;
       if (read_hist.size() < 4) begin
         fail("rate_rd_ack less than three cycles after the request");
       end else begin
-        expect_value = read_hist[read_hist.size()-4];
+        expect_value = read_hist[read_hist.size()-1];
         if (int'(rate_rd_data) != expect_value)
           fail($sformatf(
                "HM_STATUS[%0d] count %0d, model %0d", rate_rd_addr, rate_rd_data, expect_value));
         reads_checked++;
       end
+      read_ack_cycle = cycle;
+      read_ack_data = int'(rate_rd_data);
+      read_ack_wait = read_hist.size() - 1;
       read_done = 1;
     end
   endtask
@@ -936,6 +952,110 @@ module tk_health_mon_tb;
                visit, offset);
   endtask
 
+  // Readouts whose visits reach the spare memory slots, and the bound of a read's wait from its
+  // request, or from cycle s + 259 after a monitor reset, to its acknowledge
+  localparam int STATUS_FIRST = N_RO - 4;
+  localparam int PENABLE_FIRST = -6;
+  localparam int PENABLE_LAST = 4;
+  localparam int INIT_WAIT = 259;
+  localparam int READ_WAIT_MAX = N_RO + 6;
+
+  int target_low[N_RO];
+  int target_high[N_RO];
+  int status_reads = 0;
+  int longest_wait = 0;
+
+  // Name a cycle relative to a visit or a reset
+  function automatic string relative(string base, longint delta);
+    if (delta == 0) return base;
+    return $sformatf("%s %s %0d", base, (delta < 0) ? "-" : "+", (delta < 0) ? -delta : delta);
+  endfunction
+
+  // Step, and give each readout under test its other target after a visit that ends a window,
+  // so that every window count differs from the one before
+  task automatic status_step();
+    step();
+    for (int r = STATUS_FIRST; r < N_RO; r++)
+      if (m_window_last && (cycle % longint'(SWEEP)) == longint'(r + 1))
+        target[r] = (target[r] == target_low[r]) ? target_high[r] : target_low[r];
+  endtask
+
+  // Read HM_STATUS[r] with PENABLE in cycle v + offset, with v the next visit of r that ends a
+  // window. The slave requests in the cycle after PENABLE and raises PREADY in the cycle after
+  // the acknowledge, so the acknowledge cycle is the access cycle. The reference count is that
+  // of before the visit up to v + 2 and the new one from v + 3.
+  task automatic status_read(int r, int offset);
+    longint visit;
+    longint access;
+    int old_count;
+    int new_count;
+    int expect_count;
+    while (!(m_window_last && (cycle % longint'(SWEEP)) == longint'(r + PENABLE_FIRST - 1)))
+      status_step();
+    visit = cycle - PENABLE_FIRST + 1;
+    read_start_at = visit + offset + 1;
+    read_start_addr = r;
+    old_count = -1;
+    new_count = -1;
+    while (cycle < visit + 3 || cycle < read_start_at || read_busy) begin
+      status_step();
+      if (cycle == visit + 2) old_count = v_last[r];
+      if (cycle == visit + 3) new_count = v_last[r];
+    end
+    access = read_ack_cycle;
+    expect_count = (access >= visit + 3) ? new_count : old_count;
+    status_reads++;
+    if (old_count == new_count)
+      fail($sformatf("readout %0d: the window ending at %0d kept the count %0d", r, visit,
+                     old_count));
+    else if (read_ack_data != expect_count)
+      fail($sformatf("readout %0d, PENABLE in %s: PREADY in %s returned %0d, expected the %s count %0d",
+                     r, relative("v", offset), relative("v", access + 1 - visit), read_ack_data,
+                     (expect_count == new_count) ? "new" : "old", expect_count));
+    else
+      $display("  ok: readout %0d, PENABLE in %s, PREADY in %s, %s count %0d", r,
+               relative("v", offset), relative("v", access + 1 - visit),
+               (expect_count == new_count) ? "new" : "old", expect_count);
+  endtask
+
+  // Request HM_STATUS[r] in a cycle of the given sweep phase and keep the longest wait
+  task automatic timed_read(int r, int phase);
+    while (read_busy || ((cycle + 1) % longint'(SWEEP)) != longint'(phase)) status_step();
+    read_start_at   = cycle + 1;
+    read_start_addr = r;
+    status_step();
+    while (read_busy) status_step();
+    if (read_ack_wait > longest_wait) longest_wait = read_ack_wait;
+    if (read_ack_wait > READ_WAIT_MAX)
+      fail($sformatf("HM_STATUS[%0d] requested at phase %0d waited %0d cycles, bound %0d", r, phase,
+                     read_ack_wait, READ_WAIT_MAX));
+  endtask
+
+  // End a local reset of the monitor so that cycle s + 259 falls on the given sweep phase,
+  // request HM_STATUS[r] in cycle s, and return the acknowledge cycle relative to s
+  task automatic reset_read(int r, int phase, output longint ack_delay);
+    while (read_busy || ((cycle + 16 + INIT_WAIT) % longint'(SWEEP)) != longint'(phase))
+      status_step();
+    apply_enable = 0;
+    local_rst = 1'b1;
+    repeat (16) status_step();
+    local_rst = 1'b0;
+    rate_rd_req = 1'b1;
+    rate_rd_addr = 8'(r);
+    read_busy = 1;
+    read_wait = 0;
+    read_hist.delete();
+    apply_enable = 1;
+    while (read_busy) status_step();
+    ack_delay = read_ack_cycle - start_cycle;
+    if (ack_delay < INIT_WAIT + 3 || ack_delay > INIT_WAIT + READ_WAIT_MAX)
+      fail($sformatf("HM_STATUS[%0d] requested at the end of a local reset answered in %s", r,
+                     relative("s", ack_delay + 1)));
+    else
+      $display("  ok: HM_STATUS[%0d] requested in s, s + 259 at phase %0d, PREADY in %s", r, phase,
+               relative("s", ack_delay + 1));
+  endtask
+
   int seed;
   string test_name;
   bit masked_seen;
@@ -1055,6 +1175,61 @@ module tk_health_mon_tb;
       level_stuck[RO_STUCK] = 0;
       run(2 * WINDOW_CYCLES);
       expect_flag("released readout is not stuck", stuck[RO_STUCK], v_stuck[RO_STUCK], 0);
+      if (errors == 0) $display("PASS %s", test_name);
+      else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+      $finish;
+      wait (1'b0);
+    end
+
+    // Read HM_STATUS around the visits that end a window, and time the longest reads
+    if (test_name == "health_status_window") begin
+      $display("phase 2: HM_STATUS reads with PENABLE from %s to %s, v a window end",
+               relative("v", PENABLE_FIRST), relative("v", PENABLE_LAST));
+      read_enable = 0;
+      while (read_busy) step();
+      for (int r = STATUS_FIRST; r < N_RO; r++) begin
+        rate_ppm[r] = 0;
+        target_low[r] = 20 + 3 * (r - STATUS_FIRST);
+        target_high[r] = target_low[r] + 9;
+        target[r] = target_low[r];
+      end
+      repeat (2 * WINDOW_CYCLES) status_step();
+      for (int r = N_RO - 1; r >= STATUS_FIRST; r--) begin
+        for (int offset = PENABLE_FIRST; offset <= PENABLE_LAST; offset++) begin
+          if (r == N_RO - 1 || offset == -3 || offset == -1 || offset == 0) status_read(r, offset);
+        end
+      end
+
+      $display("phase 3: longest HM_STATUS waits, bound %0d cycles from the request",
+               READ_WAIT_MAX);
+      for (int r = STATUS_FIRST; r < N_RO; r++) begin
+        for (int phase = SWEEP - 3; phase < SWEEP; phase++) timed_read(r, phase);
+        for (int phase = N_RO - 4; phase <= N_RO + 2; phase++) timed_read(r, phase);
+      end
+      timed_read(0, SWEEP - 2);
+      timed_read(N_RO / 2, 40);
+      $display("  longest wait %0d cycles from the request, so PREADY %0d cycles after PENABLE",
+               longest_wait, longest_wait + 2);
+      if (longest_wait != READ_WAIT_MAX)
+        fail($sformatf("longest wait %0d cycles, expected exactly %0d", longest_wait,
+                       READ_WAIT_MAX));
+
+      $display("phase 4: HM_STATUS reads requested at the end of a local reset");
+      begin
+        longint ack_delay;
+        reset_read(N_RO - 2, SWEEP - 2, ack_delay);
+        if (ack_delay != INIT_WAIT + READ_WAIT_MAX)
+          fail($sformatf("the read behind the sweep slots answered in %s, expected %s",
+                         relative("s", ack_delay + 1),
+                         relative("s", INIT_WAIT + READ_WAIT_MAX + 1)));
+        run(WINDOW_CYCLES);
+        reset_read(0, N_RO + 10, ack_delay);
+        if (ack_delay != INIT_WAIT + 3)
+          fail($sformatf("the read in a spare slot answered in %s, expected %s",
+                         relative("s", ack_delay + 1), relative("s", INIT_WAIT + 4)));
+      end
+      run(SWEEP);
+      $display("checked %0d window-end reads", status_reads);
       if (errors == 0) $display("PASS %s", test_name);
       else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
       $finish;

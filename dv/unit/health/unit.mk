@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 include dv/unit/run.mk
 
 HEALTH_TESTS := health_mon health_mon_random health_rate_reset_ecc health_cond_reset \
-	health_rate_unused_ecc
+	health_rate_unused_ecc health_status_window
 TESTS += $(HEALTH_TESTS)
 
 HEALTH_SEED_health_mon := 1
@@ -14,6 +14,7 @@ HEALTH_SEED_health_mon_random := 20071
 HEALTH_SEED_health_rate_reset_ecc := 1
 HEALTH_SEED_health_cond_reset := 1
 HEALTH_SEED_health_rate_unused_ecc := 1
+HEALTH_SEED_health_status_window := 1
 
 HEALTH_RTL := rtl/tk_health_mon.v rtl/tk_health_ro.v rtl/tk_health_rate.v rtl/tk_health_log.v \
 	rtl/tk_tmr_reg.v rtl/tk_log_fifo.v \
