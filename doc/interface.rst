@@ -1463,7 +1463,11 @@ Health status
 
 HM_STATUS[r] at 0x0800 + 4r (RO): [23:0] count of the last completed window,
 [24] hot, [25] dead, [26] stuck, [27] active auto-mask, [28] effective mask.
-Reads wait for the monitor's memory.
+Reads wait for the monitor's memory. PREADY is high at most N_RO + 8 cycles
+after the PENABLE cycle (200 in the shipped build, 12 in the proof build).
+After a monitor reset that ends at cycle s, it is high no earlier than s + 263,
+and at most N_RO + 8 cycles after the PENABLE cycle or cycle s + 258,
+whichever is later.
 
 Configuration set
 ~~~~~~~~~~~~~~~~~
