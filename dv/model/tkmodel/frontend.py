@@ -33,18 +33,35 @@ def level_runs(changes, end):
     return runs
 
 
-def glitch_pulses(runs, width, holdoff):
-    """Cycles of the readout pulse p(n)."""
+def glitch_pulses(runs, width, holdoff, changes=()):
+    """Cycles of the readout pulse p(n).
+
+    Each change (cycle, width, holdoff) is in force from its cycle on. A width
+    raised during a high run can fire the run again, one cycle after the first
+    fire when it rises by one.
+    """
+    settings = [(0, width, holdoff)] + sorted(changes)
+    starts = [cycle for cycle, _, _ in settings]
     pulses = []
     last_fire = None
+    last_holdoff = 0
     for start, end in runs:
-        fire = start + width - 1
-        if fire >= end:
-            continue
-        if last_fire is not None and fire <= last_fire + holdoff:
-            continue
-        last_fire = fire
-        pulses.append(fire + 1)
+        first = bisect_right(starts, start) - 1
+        for k in range(first, len(settings)):
+            since, w, h = settings[k]
+            until = settings[k + 1][0] if k + 1 < len(settings) else end
+            if since >= end:
+                break
+
+            # Fire where run(n) + 1 equals the width in force
+            fire = start + w - 1
+            if fire < since or fire >= min(until, end):
+                continue
+            if last_fire is not None and fire <= last_fire + last_holdoff:
+                continue
+            last_fire = fire
+            last_holdoff = h
+            pulses.append(fire + 1)
     return pulses
 
 

@@ -56,6 +56,12 @@ MASK_COPY = 1
 # The CRC sweep reads one active word a cycle
 CRC_PASS = 448
 
+# A copy loads active word k so that it reads new from d + 6 + k. The glitch
+# filter uses a new TILE_RO word in that cycle, and the time tag uses a new
+# TIME_NOMINAL or TIME_TOLERANCE from the third cycle after it.
+COPY_LEAD = 6
+TIME_CFG_DELAY = 3
+
 # A register write with one wait state acts in the cycle after its setup phase
 APB_ACCESS = 1
 
@@ -193,6 +199,8 @@ class Model:
         cfg0 = stim.active.view()
         self.cfg0 = cfg0
         self.watchdog = Watchdog(stim)
+        self.filter_changes = [[] for _ in range(C.N_RO)]
+        self.time_changes = []
         self.time = TimeTag(
             cfg0.time_nominal, cfg0.time_tolerance, stim.pps, [(c, v) for c, v in stim.mtime], self.horizon
         )
@@ -212,6 +220,14 @@ class Model:
         self._crc_faults([])
         for _ in range(8):
             self._commits()
+
+            # Filter settings and time tag limits follow the copy of their words
+            if self._copy_loads():
+                self.health = HealthMonitor(
+                    cfg0, self.runs, self.pulses, self.end + 1024, self.time, health_epochs,
+                    self.watchdog.health_resets, self._cond_resets(),
+                )
+                continue
             requests = list(self.crc_requests)
             self._crc_faults([(c.copy, c.drain + HOST_COPY) for c in self.commits if c.host or c.safe])
             if self.crc_requests != requests:
@@ -246,6 +262,54 @@ class Model:
     def _cond_resets(self):
         return [reset.start for reset in self.watchdog.resets if reset.unit == COND_UNIT]
 
+    def _readout_pulses(self, r):
+        cfg = self.cfg0
+        return glitch_pulses(self.runs[r], cfg.width[r], cfg.holdoff[r], self.filter_changes[r])
+
+    def _copy_loads(self):
+        """Place the filter settings and time tag limits that each copy loads; true when the pulses move."""
+        filters = [[] for _ in range(C.N_RO)]
+        limits = []
+        current = self.cfg0
+        nominal, tolerance = current.time_nominal, current.time_tolerance
+        for commit in self.commits:
+            if commit.cfg is not None:
+                loaded = commit.cfg.view()
+            elif commit.safe:
+                loaded = commit.builtin.view()
+            else:
+                continue
+
+            # Load word k in d + 6 + k
+            def word_cycle(addr):
+                return commit.drain + COPY_LEAD + (addr - C.CFG_BASE) // 4
+
+            for r in range(C.N_RO):
+                if (loaded.width[r], loaded.holdoff[r]) != (current.width[r], current.holdoff[r]):
+                    filters[r].append((word_cycle(C.TILE + 8 * (r // 2)), loaded.width[r], loaded.holdoff[r]))
+            if loaded.time_nominal != nominal:
+                nominal = loaded.time_nominal
+                limits.append((word_cycle(C.TIME_NOMINAL) + TIME_CFG_DELAY, nominal, tolerance))
+            if loaded.time_tolerance != tolerance:
+                tolerance = loaded.time_tolerance
+                limits.append((word_cycle(C.TIME_TOLERANCE) + TIME_CFG_DELAY, nominal, tolerance))
+            current = loaded
+
+        if limits != self.time_changes:
+            self.time_changes = limits
+            stim = self.stim
+            self.time = TimeTag(
+                self.cfg0.time_nominal, self.cfg0.time_tolerance, stim.pps, [(c, v) for c, v in stim.mtime],
+                self.horizon, limits,
+            )
+        if filters == self.filter_changes:
+            return False
+        moved = [r for r in range(C.N_RO) if filters[r] != self.filter_changes[r]]
+        self.filter_changes = filters
+        for r in moved:
+            self.pulses[r] = self._readout_pulses(r)
+        return True
+
     # Readout levels and pulses
     def _conditioner_inputs(self):
         cfg = self.cfg0
@@ -254,7 +318,7 @@ class Model:
         for r in range(C.N_RO):
             runs = level_runs(self.stim.ro[r], self.horizon)
             self.runs.append(runs)
-            self.pulses.append(glitch_pulses(runs, cfg.width[r], cfg.holdoff[r]))
+            self.pulses.append(glitch_pulses(runs, cfg.width[r], cfg.holdoff[r], self.filter_changes[r]))
 
     def _conditioner_resets(self):
         """Refuse readout activity at a conditioner reset, which clears the filters and the merge.
@@ -281,7 +345,7 @@ class Model:
                 runs = self.runs[r]
                 k = runs.index(near[0])
                 runs[k : k + 1] = [(near[0][0], start + 1), (start + RESET_SPAN + 2, near[0][1])]
-                self.pulses[r] = glitch_pulses(runs, self.cfg0.width[r], self.cfg0.holdoff[r])
+                self.pulses[r] = self._readout_pulses(r)
 
     def _crc_faults(self, copies):
         """CFG_CRC faults and safe requests of forced active words, from the CRC sweep."""
