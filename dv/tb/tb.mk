@@ -40,6 +40,9 @@ TB_CASES := latency_96_w1 latency_96_w32 latency_192_w1 latency_192_w32 latency_
 # Cases written for coverage holes
 TB_CASES += busy_upset storm_saturate
 
+# Legal configuration changes at the edges of the time tag and glitch filter rules
+TB_CASES += nominal_lowered width_raised_high
+
 TESTS += $(addprefix tb_,$(TB_CASES)) tb_global_reset tb_upset
 
 TB_VLT_DIR := $(BUILD)/tb/vlt

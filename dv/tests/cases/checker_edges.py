@@ -1,0 +1,143 @@
+# Legal inputs at the edges of the time tag and glitch filter rules
+
+from tkmodel import casekit
+from tkmodel import config as C
+
+TIME_LO = 0x011C
+TIME_HI = 0x0120
+
+# Bus cycles between the accesses of one snapshot read-back
+ACCESS_GAP = 8
+
+
+def _last_host(stim):
+    model = casekit.predict(stim)
+    return model, [c for c in model.commits if c.host][-1]
+
+
+def _time_snapshot(stim, model, setup):
+    """Capture the time tag in access cycle setup + 1 and read it back; returns the next free cycle."""
+    tag, flywheel = model.time.at(setup + 1)
+    stim.timed_wr(setup, C.CNT_SNAP, 1)
+    stim.timed_rd(setup + ACCESS_GAP, TIME_LO, tag & 0xFFFFFFFF)
+    stim.timed_rd(setup + 2 * ACCESS_GAP, TIME_HI, tag >> 32)
+    stim.timed_rd(setup + 3 * ACCESS_GAP, C.STATUS, int(model.time.flywheel_at(setup + 3 * ACCESS_GAP + 1)) << 6, 1 << 6)
+    stim.note("snapshot in %d: sec %d cyc %d flywheel %d" % (setup + 1, tag >> 27, tag & 0x7FFFFFF, flywheel))
+    return setup + 4 * ACCESS_GAP
+
+
+def _flywheel_start(model, after):
+    """First cycle from a given one in which the time tag flywheels."""
+    for start, _, _, fly, _ in model.time.segments:
+        if fly and start >= after:
+            return start
+    raise SystemExit("the time tag does not flywheel after cycle %d" % after)
+
+
+def _wrap_after(model, cycle):
+    """First cycle after a given one whose cycle field reads 0."""
+    for start, _, cyc, fly, _ in model.time.segments:
+        if start > cycle and fly and cyc == 0:
+            return start
+    raise SystemExit("the time tag does not wrap after cycle %d" % cycle)
+
+
+def _snapshots_around(stim, model, edge):
+    """Snapshots just before a cycle, in it and after the wrap that follows it."""
+    _time_snapshot(stim, model, edge - 4 * ACCESS_GAP - 2)
+    cycle = _time_snapshot(stim, model, edge - 1)
+    _time_snapshot(stim, model, cycle)
+
+
+def nominal_lowered(stim):
+    """TIME_NOMINAL lowered to 1024 below the running count, first while locked and then while flywheeling."""
+    origin = casekit.setup(stim)
+    gen = casekit.generator(stim)
+
+    # Lower the nominal while the locked count is near 3800
+    write = 3340
+    stim.timed_wr(write, C.TIME_NOMINAL, 1024)
+    stim.timed_wr(write + 4, C.TIME_TOLERANCE, 255)
+    stim.timed_wr(write + 8, C.CTRL, 1)
+    model, first = _last_host(stim)
+    start = _flywheel_start(model, first.drain)
+    stim.note("first copy drain end %d, flywheel from %d, wrap in %d" % (first.drain, start, _wrap_after(model, start)))
+    _snapshots_around(stim, model, start)
+    last = casekit.mix(gen, first.settle_end + 64, 4, 260, charged_every=0)
+
+    # Raise the nominal while flywheeling, so that the count passes 1024
+    write = last + 300
+    stim.timed_wr(write, C.TIME_NOMINAL, 30000)
+    stim.timed_wr(write + 4, C.CTRL, 1)
+    model, second = _last_host(stim)
+    last = casekit.mix(gen, second.settle_end + 64, 4, 260, charged_every=0)
+
+    # Lower it again below the count of the running second
+    write = last + 300
+    stim.timed_wr(write, C.TIME_NOMINAL, 1024)
+    stim.timed_wr(write + 4, C.CTRL, 1)
+    model, third = _last_host(stim)
+    change = [cycle for cycle, nominal, _ in model.time_changes if nominal == 1024][-1]
+    tag, _ = model.time.at(change)
+    if tag & 0x7FFFFFF < 1024:
+        raise SystemExit("the count %d is below the lowered nominal" % (tag & 0x7FFFFFF))
+    stim.note("third copy drain end %d, nominal 1024 from %d with cycle field %d" % (third.drain, change, tag & 0x7FFFFFF))
+    _snapshots_around(stim, model, change)
+    last = casekit.mix(gen, third.settle_end + 64, 6, 260, charged_every=0)
+    casekit.finish(stim, last)
+
+
+nominal_lowered.seed = 141
+
+# Width A 2 and B 2, holdoff 0 on both
+TILE_RO_FAST = 0x00020002
+TILE_RO_WIDE_A = 0x00020003
+TILE_OPENER = 0x08
+
+
+def width_raised_high(stim):
+    """A commit raises the width of readout 0 from 2 to 3 while the line is high, which fires it twice."""
+    words = [(C.TILE + 8 * t, TILE_RO_FAST) for t in range(C.N_TILES)]
+    words += [(C.MERGE, 4 | 1 << 8), (C.HM_CTRL, 0), (C.HM_WINDOW, 32)]
+    fields = [(C.MODE_CFG, 24, 6, 0x07 | TILE_OPENER)]
+    origin = casekit.setup(stim, words=words, fields=fields)
+    window = 32 * 256
+
+    # Commit width A 3 for tile 0 with nothing in flight
+    write = origin + 64
+    stim.timed_wr(write, C.TILE, TILE_RO_WIDE_A)
+    stim.timed_wr(write + 4, C.CTRL, 1)
+    model, commit = _last_host(stim)
+
+    # Hold readout 0 high from four cycles before its new width is in force
+    high = commit.drain + 258
+    stim.ro_set(high, 0, 1)
+    stim.ro_set(commit.settle_end + 200, 0, 0)
+    stim.note("drain end %d, readout 0 high from %d" % (commit.drain, high))
+
+    # Pulses after the settle, 2 and 3 cycles wide on readout 0 and 2 wide on readout 1
+    cycle = commit.settle_end + 400
+    for k in range(6):
+        stim.pulse(0, cycle, 2 + k % 2)
+        stim.pulse(1, cycle + 100, 2)
+        cycle += 200
+    model = casekit.predict(stim)
+    pulses = [p for p in model.pulses[0] if commit.drain < p < commit.settle_end]
+    stim.note("readout 0 pulses in the sequence: %s" % pulses)
+
+    # Read the counts of the window that holds every pulse, half a sweep from the visits
+    stop = (cycle // window + 1) * window
+    if commit.drain < stop - window:
+        raise SystemExit("the commit falls in an earlier rate window")
+    read = casekit.quiet_read_cycle(0, stop + 300)
+    for r in (0, 1):
+        stim.timed_rd(read + 8 * r, C.HM_STATUS + 4 * r, casekit.hm_status(model, r, read + 8 * r))
+    casekit.finish(stim, read + 64)
+
+
+width_raised_high.seed = 142
+
+CASES = {
+    "nominal_lowered": nominal_lowered,
+    "width_raised_high": width_raised_high,
+}
