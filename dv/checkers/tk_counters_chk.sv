@@ -14,6 +14,7 @@ module tk_counters_chk (
     input [`TK_TAG_CYC_W-1:0] cfg_time_nominal_i,
     input [23:0] cfg_time_tolerance_i,
     input flywheel_o,
+    input pps_step,
     input decide_stb_i,
     input [`TK_CLASS_W-1:0] decide_class_i,
     input [`TK_CYCLE_CNT_W-1:0] snap_elapsed_o,
@@ -39,10 +40,60 @@ module tk_counters_chk (
   a_class_range :
   assert property (@(posedge clk) disable iff (!rst_n) decide_stb_i |-> decide_class_i < `TK_N_CLASSES);
 
-  // A flywheeling second never runs past the nominal period
+  localparam CYC_W = `TK_TAG_CYC_W;
+  localparam SEC_W = `TK_TAG_SEC_W;
+  localparam [SEC_W-1:0] SECOND_STEP = 1;
+
+  wire [CYC_W-1:0] cycle_field = time_tag_o[CYC_W-1:0];
+  wire [SEC_W-1:0] second_field = time_tag_o[`TK_TAG_W-1:CYC_W];
+
+  // Follow the nominal that the time tag uses, three cycles behind the active set
+  reg  [CYC_W-1:0] nominal_late;
+  reg  [CYC_W-1:0] nominal_later;
+  reg  [CYC_W-1:0] nominal_in_use;
+  reg  [CYC_W-1:0] nominal_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nominal_late   <= `TK_DEF_TIME_NOMINAL;
+      nominal_later  <= `TK_DEF_TIME_NOMINAL;
+      nominal_in_use <= `TK_DEF_TIME_NOMINAL;
+      nominal_before <= `TK_DEF_TIME_NOMINAL;
+    end else begin
+      nominal_late   <= cfg_time_nominal_i;
+      nominal_later  <= nominal_late;
+      nominal_in_use <= nominal_later;
+      nominal_before <= nominal_in_use;
+    end
+  end
+
+  // Keep the flywheel state of the cycle before
+  reg flywheel_before;
+  reg wrap_due;
+  reg step_before;
+  reg [SEC_W-1:0] second_before;
+  wire at_nominal = flywheel_o && cycle_field >= nominal_in_use;
+
+  always @(posedge clk) begin
+    flywheel_before <= rst_n && flywheel_o;
+    wrap_due <= rst_n && at_nominal;
+    step_before <= pps_step;
+    second_before <= second_field;
+  end
+
+  // A flywheeling cycle field reaches the nominal only as the flywheel starts or
+  // the nominal in use drops, because either can leave the count above it
   a_flywheel_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flywheel_o |-> {1'b0, time_tag_o[`TK_TAG_CYC_W-1:0]} < {1'b0, cfg_time_nominal_i});
+      flywheel_o && flywheel_before && nominal_in_use >= nominal_before |-> !at_nominal);
+
+  // A cycle field at or above the nominal wraps in the next cycle and steps the second,
+  // unless a re-acquire with a pending mission time sets it
+  a_flywheel_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) wrap_due |-> cycle_field == '0);
+  a_flywheel_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrap_due && !step_before |-> second_field == second_before + SECOND_STEP);
 
   // Count every cycle with a counter triplet or the counted flag in disagreement, two cycles later
   reg [1:0] run_age;
@@ -74,6 +125,7 @@ bind tk_counters tk_counters_chk u_tk_counters_chk (
     .cfg_time_nominal_i  (cfg_time_nominal_i),
     .cfg_time_tolerance_i(cfg_time_tolerance_i),
     .flywheel_o          (flywheel_o),
+    .pps_step            (pps_step),
     .decide_stb_i        (decide_stb_i),
     .decide_class_i      (decide_class_i),
     .snap_elapsed_o      (snap_elapsed_o),

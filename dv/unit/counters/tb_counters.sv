@@ -8,6 +8,7 @@ module tb_counters;
   localparam N_ENG = 16;
   localparam MAX_CYCLES = 300000;
   localparam LRST_GAP_MAX = 350;
+  localparam CFG_DELAY = 3;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -120,6 +121,8 @@ module tb_counters;
   int unsigned m_presc[N_ENG];
   int unsigned m_early, m_step, m_mismatch;
   bit pps_h[MAX_CYCLES];
+  longint unsigned nominal_h[MAX_CYCLES];
+  longint unsigned tolerance_h[MAX_CYCLES];
   bit upset_h[MAX_CYCLES];
   int last_decide = -10;
   int upsets = 0;
@@ -128,6 +131,13 @@ module tb_counters;
   bit seen_next = 1'b0;
   int seen_set = 0;
   int seen_cleared = 0;
+
+  // Nominal and tolerance changes planned for a cycle
+  int limit_change_at = -1;
+  int unsigned limit_nominal;
+  int unsigned limit_tolerance;
+  int limit_changes = 0;
+  int above_nominal = 0;
 
   // Time tag model
   longint unsigned t_cyc, t_sec;
@@ -182,8 +192,10 @@ module tb_counters;
     longint unsigned nominal;
     longint unsigned tolerance;
     bit restart;
-    nominal = cfg_nominal;
-    tolerance = cfg_tolerance;
+    // Use the limits driven three cycles before, and the reset limits before that
+    nominal = n >= CFG_DELAY ? nominal_h[n-CFG_DELAY] : 64'(`TK_DEF_TIME_NOMINAL);
+    tolerance = n >= CFG_DELAY ? tolerance_h[n-CFG_DELAY] : 64'(`TK_DEF_TIME_TOLERANCE);
+    if (t_fly && t_cyc >= nominal) above_nominal++;
     e = n >= 3 && pps_h[n-2] && !pps_h[n-3];
     c = t_cyc + 1;
     restart = 1'b0;
@@ -413,6 +425,16 @@ module tb_counters;
     end
     drive_pps(n);
     pps_h[n] = pps;
+
+    // Apply a planned limit change, the nominal one cycle ahead of the tolerance as a copy loads them
+    if (limit_change_at >= 0 && n == limit_change_at) cfg_nominal = 27'(limit_nominal);
+    if (limit_change_at >= 0 && n == limit_change_at + 1) begin
+      cfg_tolerance = 24'(limit_tolerance);
+      limit_change_at = -1;
+      limit_changes++;
+    end
+    nominal_h[n] = cfg_nominal;
+    tolerance_h[n] = cfg_tolerance;
     if (test_name == "counters_upset" && n > 300) begin
       if (seen_next) begin
         flip_mismatch_seen();
@@ -561,6 +583,15 @@ module tb_counters;
     dut.u_timetag.u_control.copy2_reg = word;
   endtask
 
+  // Plan a nominal and tolerance change a number of cycles from now
+  task automatic change_limits(input int after, input int unsigned nominal, input int unsigned tolerance);
+    limit_change_at = cycle + after;
+    limit_nominal   = nominal;
+    limit_tolerance = tolerance;
+    $display("[%0d] nominal %0d and tolerance %0d from cycle %0d", cycle, nominal, tolerance,
+             limit_change_at);
+  endtask
+
   task automatic run_pps(input int mode, input int period, input int cycles, input int first);
     pps_mode   = mode;
     pps_period = period;
@@ -575,6 +606,10 @@ module tb_counters;
     if (!$value$plusargs("test=%s", test_name)) test_name = "counters";
     if ($value$plusargs("seed=%d", seed)) rng = 64'(seed) * 64'h2545_F491_4F6C_DD1D + 7;
     cycle = 0;
+    if (test_name == "counters_nominal") begin
+      cfg_nominal   = `TK_DEF_TIME_NOMINAL;
+      cfg_tolerance = `TK_DEF_TIME_TOLERANCE;
+    end
     repeat (5) @(posedge clk);
 
     if (test_name == "counters_stuck") begin
@@ -602,6 +637,37 @@ module tb_counters;
       if (local_resets < 30) fail("too few local resets");
       if (reset_edges == 0) fail("no edge met a reset or a stuck spacing");
       if (reacquires < 3) fail("the time tag did not re-acquire after the resets");
+    end else if (test_name == "counters_nominal") begin
+      // Locked from reset with no PPS, then the nominal lowered far below the count
+      change_limits(3340, 1024, 255);
+      run_pps(2, 1024, 6000, 1024);
+      // Raised while flywheeling, so that the count runs past 1024, then lowered below it
+      change_limits(300, 30000, 255);
+      run_pps(2, 1024, 1800, 1024);
+      change_limits(100, 1024, 255);
+      run_pps(2, 1024, 3000, 1024);
+      // Lowered and raised while flywheeling, at random counts
+      for (int k = 0; k < 8; k++) begin
+        int unsigned nominal;
+        nominal = 1024 + below(3000);
+        change_limits(1 + below(2500), nominal, below(nominal / 4));
+        run_pps(2, 1024, 3000, 1024);
+      end
+      // Re-acquire on a PPS at the nominal in use. Then lower the nominal while locked,
+      // 1,400 cycles after an edge, so that the count passes the new limit
+      change_limits(10, 2000, 100);
+      run_pps(0, 2000, 8000, 700);
+      change_limits(100, 1500, 100);
+      run_pps(0, 1500, 6000, 700);
+      // Outage at the new nominal, then lowered below the count once more, near 1,300
+      run_pps(2, 1500, 4000, 1500);
+      change_limits(int'((64'd2800 - t_cyc) % 64'd1500), 1024, 200);
+      run_pps(2, 1024, 3000, 1024);
+      $display("[%0d] limit changes %0d, cycles flywheeling at or above the nominal %0d, re-acquired %0d",
+               cycle, limit_changes, above_nominal, reacquires);
+      if (limit_changes != 14) fail("a planned limit change was not applied");
+      if (above_nominal < 3) fail("too few flywheel counts above a lowered nominal");
+      if (reacquires < 1) fail("the time tag did not re-acquire at the new nominal");
     end else begin
       // Locked on a nominal PPS
       run_pps(0, 1000, 5200, 300);
@@ -647,7 +713,7 @@ module tb_counters;
         cycle, edges, restarts, reacquires, m_early, fly_cycles, upsets);
     $display("re-acquired with pending time %0d, past half second %0d, before half second %0d",
              reacq_kind[0], reacq_kind[1], reacq_kind[2]);
-    if (test_name != "counters_stuck") begin
+    if (test_name == "counters" || test_name == "counters_upset") begin
       if (reacq_kind[0] == 0 || reacq_kind[1] == 0 || reacq_kind[2] == 0)
         fail("a re-acquire case was never reached");
       if (m_early < 3) fail("too few early pulses");
