@@ -5,20 +5,23 @@
 module tk_input_cond_chk #(
     parameter N_TILES = `TK_N_TILES
 ) (
-    input                 clk,
-    input                 rst_n,
-    input                 local_rst_i,
-    input                 settle_i,
-    input [2*N_TILES-1:0] ro_mask_i,
-    input [  N_TILES-1:0] tile_hit_o,
-    input [  N_TILES-1:0] tile_unavail_o,
-    input [2*N_TILES-1:0] ro_pulse_o,
-    input [2*N_TILES-1:0] ro_level_o,
-    input                 heartbeat_o,
-    input                 ring_legal
+    input                              clk,
+    input                              rst_n,
+    input                              local_rst_i,
+    input                              settle_i,
+    input [             2*N_TILES-1:0] ro_mask_i,
+    input [2*N_TILES*`TK_GLITCH_W-1:0] cfg_width_i,
+    input [               N_TILES-1:0] tile_hit_o,
+    input [               N_TILES-1:0] tile_unavail_o,
+    input [             2*N_TILES-1:0] ro_pulse_o,
+    input [             2*N_TILES-1:0] ro_level_o,
+    input                              heartbeat_o,
+    input                              ring_legal
 );
 
   localparam N_RO = 2 * N_TILES;
+  localparam WIDTH_W = `TK_GLITCH_W;
+  localparam [WIDTH_W:0] WIDTH_STEP = 1;
 
   // Keep the previous cycle and the heartbeat gap
   reg past_valid;
@@ -41,6 +44,27 @@ module tk_input_cond_chk #(
     end
   endgenerate
 
+  // Keep the widths in force for the last two fires
+  reg [N_RO*WIDTH_W-1:0] width_last;
+  reg [N_RO*WIDTH_W-1:0] width_before_last;
+  wire [N_RO-1:0] width_rose;
+
+  always @(posedge clk) begin
+    width_last <= cfg_width_i;
+    width_before_last <= width_last;
+  end
+
+  // A pulse in the next cycle fires again only on a width raised by one, so
+  // compare the widths of the two fires behind a pair of pulses
+  genvar ro;
+  generate
+    for (ro = 0; ro < N_RO; ro = ro + 1) begin : g_ro
+      wire [WIDTH_W-1:0] width_second = width_last[WIDTH_W*ro+:WIDTH_W];
+      wire [WIDTH_W-1:0] width_first = width_before_last[WIDTH_W*ro+:WIDTH_W];
+      assign width_rose[ro] = {1'b0, width_second} == {1'b0, width_first} + WIDTH_STEP;
+    end
+  endgenerate
+
   initial begin
     past_valid = 1'b0;
     since_beat = 0;
@@ -57,9 +81,9 @@ module tk_input_cond_chk #(
     local_rst_prev <= local_rst_i;
   end
 
-  // A readout pulse lasts one cycle and follows a high level
+  // A readout pulse lasts one cycle unless the width rose between two fires, and follows a high level
   a_pulse_single :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> (ro_pulse_o & pulse_prev) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> (ro_pulse_o & pulse_prev & ~width_rose) == '0);
   a_pulse_after_high :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> (ro_pulse_o & ~level_prev) == '0);
 

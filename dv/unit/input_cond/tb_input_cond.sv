@@ -215,8 +215,10 @@ module tb_input_cond;
     repeat (n) tick();
   endtask
 
+  string test_name;
+
   task automatic fail_now(input string why);
-    $display("FAIL input_cond: %s", why);
+    $display("FAIL %s: %s", test_name, why);
     $stop;
   endtask
 
@@ -267,6 +269,41 @@ module tb_input_cond;
     end
   endtask
 
+  // Set the width of a readout for the cycle that starts at the next edge
+  task automatic width_at(input integer r, input integer cycle, input integer w);
+    while (cur + 1 < cycle) tick();
+    cfg_width[GW*r+:GW] <= GW'(w);
+  endtask
+
+  // Raise or lower the width of readout r while it is held high from cycle m, by up to
+  // three steps in consecutive cycles from the first fire on, and return the pulses
+  task automatic width_steps(input integer r, input integer start_width, input integer count,
+                             input integer step0, input integer step1, input integer step2,
+                             output integer pulses, output integer first);
+    integer k, w;
+    integer steps[3];
+    steps[0] = step0;
+    steps[1] = step1;
+    steps[2] = step2;
+    cfg_width[GW*r+:GW] <= GW'(start_width);
+    tick();
+    m = cur + 1;
+    readout[r] <= 1'b1;
+
+    // The first fire is in m + w + 1, and a width in force from the cycle after it
+    // decides the next one
+    w = start_width;
+    for (k = 0; k < count; k++) begin
+      w = w + steps[k];
+      width_at(r, m + start_width + 2 + k, w);
+    end
+    wait_cycles(40);
+    readout[r] <= 1'b0;
+    wait_cycles(20);
+    pulses = count_pulses(r, m, cur - 1);
+    first  = first_pulse(r, m, cur - 1);
+  endtask
+
   function automatic [N_RO*GW-1:0] all_widths(input integer w);
     integer r;
     for (r = 0; r < N_RO; r++) all_widths[GW*r+:GW] = GW'(w);
@@ -279,7 +316,84 @@ module tb_input_cond;
   integer seed;
   integer m, m2, i, j, k, r, gap;
 
+  // Widths raised and lowered during a high run, with the A/B merge in OR mode
+  task automatic width_changes();
+    integer pulses, first, rise;
+    cfg_width = all_widths(2);
+    cfg_holdoff = all_holdoffs(0);
+    cfg_merge_or <= 1'b1;
+    tick();
+
+    $display("[%0d] width 2 raised to 3 in the cycle after the first fire", cur);
+    width_steps(0, 2, 1, 1, 0, 0, pulses, first);
+    expect_true(pulses == 2 && first == m + 4 && pulse_log[m+5][0], "width 2 to 3: pulses in m + 4 and m + 5");
+    expect_true(hit_log[m+5][0] && hit_log[m+6][0], "width 2 to 3: tile hits in m + 5 and m + 6");
+
+    $display("[%0d] width raised by one in three cycles in a row", cur);
+    width_steps(2, 2, 3, 1, 1, 1, pulses, first);
+    expect_true(pulses == 4 && count_pulses(2, m + 4, m + 7) == 4, "width 2 to 5: four pulses in a row");
+
+    $display("[%0d] width raised by two", cur);
+    width_steps(4, 2, 1, 2, 0, 0, pulses, first);
+    expect_true(pulses == 2 && pulse_log[m+4][4] && !pulse_log[m+5][4] && pulse_log[m+6][4],
+                "width 2 to 4: pulses in m + 4 and m + 6");
+
+    $display("[%0d] width raised by one and lowered again", cur);
+    width_steps(6, 3, 2, 1, -2, 0, pulses, first);
+    expect_true(pulses == 2 && first == m + 5 && pulse_log[m+6][6], "width 3 to 4 to 2: two pulses");
+
+    $display("[%0d] width lowered below the run", cur);
+    width_steps(8, 4, 1, -3, 0, 0, pulses, first);
+    expect_true(pulses == 1 && first == m + 6, "width 4 to 1: one pulse");
+
+    $display("[%0d] width raised by one inside the holdoff", cur);
+    cfg_holdoff[HW*10+:HW] <= 6'd1;
+    width_steps(10, 2, 1, 1, 0, 0, pulses, first);
+    expect_true(pulses == 1 && first == m + 4, "holdoff 1: the second fire is lost");
+
+    $display("[%0d] both readouts of a tile, B raised one cycle later", cur);
+    cfg_width[GW*13+:GW] <= GW'(2);
+    tick();
+    m = cur + 1;
+    readout[12] <= 1'b1;
+    readout[13] <= 1'b1;
+    width_at(12, m + 4, 3);
+    width_at(13, m + 5, 3);
+    wait_cycles(30);
+    readout[13:12] <= 2'b00;
+    wait_cycles(20);
+    expect_true(count_pulses(12, m, cur - 1) == 2 && count_pulses(13, m, cur - 1) == 1,
+                "A raised in time fires twice, B raised late fires once");
+    expect_true(count_hits(6, m, cur - 1) == 2, "OR merge: two tile hits");
+
+    // Random widths on lines held high, mostly raised by one, so that fires follow in a row
+    $display("[%0d] random width changes on high lines", cur);
+    m2 = cur + 1;
+    for (i = 0; i < 4000; i++) begin
+      for (r = 0; r < N_RO; r++) begin
+        if (rnd(40) == 0) readout[r] <= ~readout[r];
+        if (rnd(12) == 0) cfg_width[GW*r+:GW] <= GW'(1 + rnd(8));
+        else if (rnd(3) == 0 && width_of(r) < 15) cfg_width[GW*r+:GW] <= GW'(width_of(r) + 1);
+        if (rnd(6) == 0) cfg_holdoff[HW*r+:HW] <= HW'(rnd(3));
+      end
+      tick();
+    end
+    readout <= '0;
+    wait_cycles(40);
+
+    // Count the cycles with a pulse that follows one of the same readout
+    rise = 0;
+    for (i = m2 + 1; i < cur; i++) if ((pulse_log[i] & pulse_log[i-1]) != '0) rise++;
+    $display("[%0d] cycles with back-to-back pulses in random traffic: %0d", cur, rise);
+    expect_true(rise > 10, "random traffic gives back-to-back pulses");
+    cfg_merge_or <= 1'b0;
+    cfg_width = all_widths(integer'(`TK_DEF_GLITCH));
+    cfg_holdoff = all_holdoffs(integer'(`TK_DEF_HOLDOFF));
+    tick();
+  endtask
+
   initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "input_cond";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
     $display("input_cond: seed %0d, %0d tiles", seed, N_TILES);
@@ -289,6 +403,13 @@ module tb_input_cond;
     wait_cycles(5);
     rst_n <= 1'b1;
     wait_cycles(10);
+
+    if (test_name == "input_cond_width") begin
+      width_changes();
+      if (errors != 0) fail_now($sformatf("%0d mismatches", errors));
+      $display("PASS %s", test_name);
+      $finish;
+    end
 
     // Glitch widths 1 and 15: a line high during m for w cycles pulses during m + w + 2
     $display("[%0d] glitch widths 1 and 15", cur);
@@ -537,7 +658,7 @@ module tb_input_cond;
   // Watchdog
   initial begin
     #(10 * MAX_CYCLES);
-    $display("FAIL input_cond: watchdog at %0d cycles", MAX_CYCLES);
+    $display("FAIL %s: watchdog at %0d cycles", test_name, MAX_CYCLES);
     $stop;
   end
 

@@ -22,3 +22,11 @@ $(BUILD)/input_cond/input_cond/Vtb_input_cond: $(INPUT_COND_RTL) $(INPUT_COND_TB
 test-input_cond: $(BUILD)/input_cond/input_cond/Vtb_input_cond
 	$(call unit_run,input_cond,$(BUILD)/input_cond/input_cond/run.log,cd $(BUILD)/input_cond/input_cond && ./Vtb_input_cond +seed=$(INPUT_COND_SEED) \
 		+verilator+quiet $(call cov_file,input_cond))
+
+# Widths raised and lowered on lines held high
+TESTS += input_cond_width
+
+.PHONY: test-input_cond_width
+test-input_cond_width: $(BUILD)/input_cond/input_cond/Vtb_input_cond
+	$(call unit_run,input_cond_width,$(BUILD)/input_cond/input_cond/width.log,cd $(BUILD)/input_cond/input_cond && \
+		./Vtb_input_cond +test=input_cond_width +seed=$(INPUT_COND_SEED) +verilator+quiet $(call cov_file,input_cond_width))
