@@ -362,3 +362,50 @@ ran on the fixed RTL.
      - Medium
      - The copy is a triplet loaded in every cycle, like the reset value and refractory copies beside it, and its corrections count once in UPSET_COUNT of layer 1. The output neurons keep one plain copy each, because an upset there changes one spike decision.
      - neuron_core (each copy flipped in update cycles against a positive and a negative threshold and once outside, every spike, membrane and refractory count against the test's reference, one mismatch pulse per flip), neural (control upsets), tb_upset_neuron_datapath
+
+Findings after the release
+--------------------------
+
+These faults were found after the release by working cases through the
+specification, the checkers and the constraints. Each case failed before its
+fix and passes after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 41
+     - HM_STATUS[191] read with PENABLE one cycle before the visit that ends a window returned the count of the window before, although its access cycle came after the visit took effect. The read was issued to the rate memory between the visit's read and its write-back.
+     - Medium
+     - A register read is held while its readout's visit is in cycles v to v + 2, so it takes the written-back word. The longest HM_STATUS wait grows by three cycles, to N_RO + 8, and the specification gives it.
+     - health_status_window (PENABLE from v - 6 to v + 4 at window ends of readouts 188 to 191, longest waits, reads after a monitor reset), tb_hm_status_timing, the wait bound assertion in tk_health_mon_chk
+   * - 42
+     - A commit that lowered TIME_NOMINAL below the running count made the time tag flywheel with a cycle field above the new nominal, which wraps in the next cycle, and the counters checker stopped the run.
+     - Low
+     - The checker compares with the nominal that the time tag uses, three cycles after the active set, and checks that a field at or above it wraps to 0 with the second stepped in the next cycle.
+     - counters_nominal, tb_nominal_lowered
+   * - 43
+     - rst_n asserted during an APB read, with PSEL dropped by the master in the cycle after the setup phase, left PREADY high with PSEL low before the synchronized reset acted, and the configuration checker stopped the run.
+     - Low
+     - The checker lets a transfer that its master cut before completion answer, or start its health or weight request, until the answer or the unit's reset, and stays strict otherwise.
+     - cfg_reset_transfer (every cycle of six transfer kinds cut), tb_reset_transfer
+   * - 44
+     - A commit that raised the glitch width of a readout held high fired it once at the old width and again at the new one in the next cycle, as the filter equations give, and the input conditioner checker stopped the run.
+     - Low
+     - The checker allows pulses in two cycles in a row only where the width in force rose between them.
+     - input_cond_width, tb_width_raised_high
+   * - 45
+     - No layout bounded the delay from readout_i, pps_i, busy_i and rst_n to their first synchronizer flops, nor the skew between the copies of a voted synchronizer, so the cycle rules of the specification from these pins had no timed basis.
+     - Medium
+     - The constraints limit these paths to 2.00 ns with no input delay and a 0 ns minimum, and the layout check requires the timed paths of every unit with asynchronous inputs.
+     - ``make pnr`` (asynchronous path table of ``check_layout.py``), ``make synth``
+   * - 46
+     - The settle waiver of the Verilator lint hid an unread settle bit of any unit, and slang's arith-op-mismatch waiver hid the one-bit carry of the counters' high-part sum as well as the part-select bases it named.
+     - Low
+     - The settle waiver names the three bits without a reader, the sum adds a carry of the operand's width, and a second slang pass checks arith-op-mismatch in every file but the two that hold the part-select bases.
+     - lint_planted (an unread settle bit, a widened carry and a bare one-bit carry planted in copies)

@@ -15,6 +15,8 @@ Design
 - A stopped time base silences TRIGGER as well as COUNT, because the trigger's beat checks that the time base moves.
 - The link receiver's hunt history is not triplicated, so an upset can delay a lock by one frame, with the tower unknown meanwhile.
 - A byte slip of a locked link is recovered within 42 cycles of the first frame at the new alignment, because lock must first drop after four discarded frames. The 32-cycle relock bound holds from the first clean frame after the loss.
+- The time tag decides to start flywheeling from limits registered a cycle earlier, but subtracts the nominal of the present cycle from the count. If a commit changes TIME_NOMINAL so that the new value reaches the time tag in exactly the cycle in which it starts to flywheel, the first cycle field is taken against the new nominal. This was found by reading the RTL, and no test reaches that cycle.
+- Synthesis builds the reset gate in front of the three copies of a voted synchronizer (``busy_i`` and ``pps_i``) once, so their first flops share one net. A transient in that gate reaches all three copies, and acts as at most one false or lost edge of the input.
 - A tile whose two readouts both fail is unavailable, so a track in a tower that it vetoes carries UNKNOWN_VETO and no TRACK_CLEAR. Under the reset configuration engine 0 then does not fire and POLICY bit 1 vetoes the event, so those gammas are lost. With the reset veto map a failed tile costs about one gamma in 16 where the gammas spread evenly over the towers, which is below the 97 % acceptance target. An engine that requires TRACK and forbids TRACK_VETOED, with POLICY bit 1 clear, keeps them and flags them UNKNOWN_VETO, as the programmable policy of the requirements allows. The acceptance cases put their stuck readouts on eight different tiles, and no case was run with a failed tile under either configuration.
 
 Verification
@@ -38,7 +40,8 @@ Verification
 - The coincidence unit, trigger, link group, counters, event output and input conditioner gather their triplet mismatches without a register, so ``tb_upset_mismatch`` flips the mismatch triplets of the configuration unit, health monitor, spike encoder, both neuron layers and fault manager only.
 - The model refuses a setup commit of HM_WINDOW that can take effect after the sweep counter has passed the new window, because the phase of the rate windows then depends on the cycle of the flush, which the model does not track. The upset cases commit the health words first for this reason.
 - The trigger takes a head word that reaches the head register already past its due cycle out one cycle after it arrives. This cannot happen while the time base and the queue follow their proved invariants, and no test reaches it.
-- The HM_STATUS reads of the upset cases may wait up to 1,024 cycles, a bound the testbench chose because the specification gives none.
+- The upset cases let an HM_STATUS read wait up to 1,024 cycles for PREADY, looser than the N_RO + 8 cycles of the specification. The wait assertion of the health monitor's checker holds every HM_STATUS read of every top-level run to the specification's bound.
+- No top-level case has a mask request withdrawn at a sweep end or cleared by a monitor reset before a sequence takes it. The model follows that rule, and only its self-test checks it.
 - The case generator leaves out a dead-run snapshot where it would meet another timed access or a local reset, where two edges are under 12 cycles apart, and in ``periodic_setup``, whose dead runs are relative to a commit.
 - The model refuses a window that closes during a trigger reset, because the specification leaves it open. It takes HM_WINDOW and the health thresholds from the cycle after the flush, and ``busy_i`` covers the mask updates after the safe load of ``tb_safe_mode`` for that reason.
 - QUEUE_ECC_COUNT, FLIGHT_ECC_COUNT, FAULT_ECC_COUNT and MASKLOG_ECC_COUNT are read at the top level only by ``tb_upset_queue_ecc``, ``tb_upset_flight_ecc`` and ``tb_upset_log_walk``, and the corrected rows of NN_ECC_COUNT after planted errors only by ``tb_upset_weight_writeback``. Their expected values are the numbers of single flips that each case places, counted in the case file, because the model does not compute these counts. RATE_ECC_COUNT (in ``tb_upset_rate_ecc``, ``tb_upset_rate_ecc_reset`` and ``tb_upset_ecc_count``) and the uncorrectable rows of NN_ECC_COUNT (in the ``tb_weights_uncorr_*`` cases) come from the model. The corrected-word pulses are checked cycle by cycle in ``leaf_log_fifo``, ``fault_mgr``, ``evt_out_upset`` and ``trigger_upset``, per visit in ``health_mon``, and the register reads in ``cfg_regs``.
@@ -67,6 +70,7 @@ Implementation
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
 - In units with macros the equivalence check runs without the synthesis-stage hints, because the stage files leave the macros undefined.
 - The equivalence check of ``make equiv`` takes a plain register as equal to a voted triplet, because it matches registers by their sequential behaviour. It passed on the neuron units with layouts of commit 22c5ec1, which lack the accumulator and parameter copy triplets of the RTL it was compared with, so it cannot show a triplet lost in synthesis or layout. Only the synthesis count of triplicated bits and the routed upset runs of ``make gates`` can.
+- The fast-corner hold slack of tk_counters is 0.189 ns in ``make pnr`` on the RTL of commit 7f07490, under the 0.2 ns that the layout notes aim at but positive, so the layout check passes it.
 - The input and output delays of the ports (3.10 ns maximum, and 0.50 ns minimum at the inputs and -0.50 ns at the outputs) are an assumed budget, because the integrating system has not given one.
 - At gate level the netlist shell ties masks, heartbeats and unit resets to idle, so the mask timing, local reset and stuck-state cases cannot run on the netlist.
 
