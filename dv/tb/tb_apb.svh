@@ -6,6 +6,7 @@ localparam APB_W_ERR = 1;
 localparam APB_R_CHECK = 2;
 localparam APB_R_ERR = 3;
 localparam APB_RAW = 4;
+localparam APB_R_SWITCH = 5;
 
 localparam APB_IDLE = 0;
 localparam APB_SETUP = 1;
@@ -18,6 +19,8 @@ reg [2:0] apb_q_mode[0:APB_Q-1];
 reg apb_q_write[0:APB_Q-1];
 integer apb_q_start[0:APB_Q-1];
 integer apb_q_ready[0:APB_Q-1];
+integer apb_q_switch[0:APB_Q-1];
+reg [31:0] apb_q_new[0:APB_Q-1];
 integer apb_next_ready;
 reg [31:0] apb_r_data[0:APB_Q-1];
 reg apb_r_err[0:APB_Q-1];
@@ -88,6 +91,29 @@ task apb_hold_pins;
   end
 endtask
 
+// Check a read whose expected value depends on its access cycle. The old value
+// holds for an access cycle before the switch cycle, the new one from it on.
+task apb_check_switch(input integer slot);
+  integer access;
+  reg [31:0] expected;
+  begin
+    access = apb_r_done[slot] - 1;
+    expected = access < apb_q_switch[slot] ? apb_q_data[slot] : apb_q_new[slot];
+    if (apb_r_err[slot]) begin
+      tb_fail($sformatf("read %h set up in cycle %0d completed with PSLVERR at cycle %0d",
+                        apb_q_addr[slot], apb_r_setup[slot], apb_r_done[slot]));
+    end else if ((apb_r_data[slot] & apb_q_mask[slot]) !== (expected & apb_q_mask[slot])) begin
+      tb_fail($sformatf("read %h set up in cycle %0d, access %0d, switch %0d: %h, expected %h under mask %h",
+                        apb_q_addr[slot], apb_r_setup[slot], access, apb_q_switch[slot],
+                        apb_r_data[slot], expected, apb_q_mask[slot]));
+    end else begin
+      $display("[%0d] read %h set up in cycle %0d, access %0d, switch %0d: %h as expected",
+               apb_r_done[slot], apb_q_addr[slot], apb_r_setup[slot], access, apb_q_switch[slot],
+               apb_r_data[slot] & apb_q_mask[slot]);
+    end
+  end
+endtask
+
 // Check a completed queued access
 task apb_check(input integer ticket);
   integer slot;
@@ -116,6 +142,7 @@ task apb_check(input integer ticket);
         tb_fail($sformatf("read %h at cycle %0d: %h, expected %h under mask %h", apb_q_addr[slot],
                           apb_r_setup[slot], apb_r_data[slot], apb_q_data[slot], apb_q_mask[slot]));
       end
+      APB_R_SWITCH: apb_check_switch(slot);
       APB_R_ERR:
       if (!apb_r_err[slot]) begin
         tb_fail($sformatf("read %h completed without PSLVERR", apb_q_addr[slot]));

@@ -356,6 +356,12 @@ module tb;
         items = $sscanf(timed_line, "%s %d %s %h %h %h %d", word, c, kind, h[0], h[1], h[2], a);
         apb_next_ready = items == 7 ? a : -1;
         ticket = apb_push(1'b0, h[0][15:0], h[1], h[2], APB_R_CHECK, now);
+      end else if (kind == "rd_switch") begin
+        items = $sscanf(timed_line, "%s %d %s %h %h %d %h %h", word, c, kind, h[0], h[1], a, h[2], h[3]);
+        if (items != 8) tb_fail($sformatf("stimulus line %0d: bad rd_switch command", stim_line_number));
+        ticket = apb_push(1'b0, h[0][15:0], h[2], h[1], APB_R_SWITCH, now);
+        apb_q_switch[ticket%APB_Q] = a;
+        apb_q_new[ticket%APB_Q] = h[3];
       end else if (kind == "force_cfg") begin
         items = $sscanf(timed_line, "%s %d %s %d %h", word, c, kind, a, h[0]);
         if (items != 5 || a < 0) begin
