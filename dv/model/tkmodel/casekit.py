@@ -2,6 +2,7 @@
 
 from . import config as C
 from .events import Generator
+from .frontend import VISIT_EFFECT
 
 
 def setup(stim, words=(), fields=(), nn_hold=None, commit=True, margin=0):
@@ -118,7 +119,22 @@ def read_mask_log(stim, model, cycle):
 
 
 def hm_status(model, readout, cycle):
-    count, hot, dead, stuck = model.health.status_at(readout, cycle)
+    return _hm_word(model, readout, cycle, model.health.status_at(readout, cycle))
+
+
+def hm_status_during(model, readout, cycle):
+    """HM_STATUS of a readout read with its access cycle in a given cycle."""
+    return _hm_word(model, readout, cycle, model.health.status_during(readout, cycle))
+
+
+def hm_status_around(model, readout, visit):
+    """HM_STATUS of a readout in the last access cycle without a visit's results, and in the first with them."""
+    effect = visit + VISIT_EFFECT
+    return hm_status_during(model, readout, effect - 1), hm_status_during(model, readout, effect)
+
+
+def _hm_word(model, readout, cycle, status):
+    count, hot, dead, stuck = status
     cfg = model.cfg_at(cycle)
     auto = model.masks.auto_at(readout, cycle)
     override = cfg.override[readout]
@@ -161,10 +177,10 @@ def _bus_spans(stim, model):
     spans = []
     for cycle, _, text in stim.timed:
         words = text.split()
-        if words[0] not in ("wr", "rd", "snap", "commit_time"):
+        if words[0] not in ("wr", "rd", "rd_switch", "snap", "commit_time"):
             continue
         stop = cycle + ACCESS_SPAN
-        if words[0] in ("wr", "rd"):
+        if words[0] in ("wr", "rd", "rd_switch"):
             addr = int(words[1], 16)
             if C.HM_STATUS <= addr < C.HM_STATUS + 4 * C.N_RO:
                 stop = cycle + HM_READ_SPAN

@@ -8,6 +8,9 @@ from .intervals import merge
 SYNC_DELAY = 2
 SWEEP = 256
 
+# Cycles from a visit to the cycle in which its results take effect
+VISIT_EFFECT = 3
+
 # Cycles of a local reset, and of the reset with its settle
 RESET_LENGTH = 16
 SETTLE_LENGTH = 128
@@ -120,6 +123,7 @@ class HealthMonitor:
         self.staged = [0] * N_RO
         self.log = []
         self.status_history = [[] for _ in range(N_RO)]
+        self.window_ends = [[] for _ in range(N_RO)]
         self.staged_changes = []
         self._run(runs, pulses)
 
@@ -217,6 +221,7 @@ class HealthMonitor:
                         elif cnt >= limits.dead_off:
                             self.dead[r] = 0
                     self.last_count[r] = cnt
+                    self.window_ends[r].append((visit, cnt))
                     cnt = 0
                     incomplete[r] = 0
                 self.count[r] = cnt
@@ -279,6 +284,10 @@ class HealthMonitor:
                 continue
             counted.append(visit + 2)
         return sorted(counted)
+
+    def status_during(self, readout, cycle):
+        """(last count, hot, dead, stuck) during a cycle, each visit in effect from v + 3."""
+        return self.status_at(readout, cycle - VISIT_EFFECT + 1)
 
     def status_at(self, readout, cycle):
         """(last count, hot, dead, stuck) during a cycle."""

@@ -220,6 +220,10 @@ class Stim:
             text += " %d" % ready
         self._at(cycle, text)
 
+    def timed_rd_switch(self, cycle, addr, switch, old, new, mask=0xFFFFFFFF):
+        """A read that must return old with its access cycle before switch, and new from switch on."""
+        self._at(cycle, "rd_switch %04X %X %d %X %X" % (addr, mask, switch, old & 0xFFFFFFFF, new & 0xFFFFFFFF))
+
     def upset(self, cycle, kind, every, seed):
         self._at(cycle, "upset %s %d %d" % (kind, every, seed))
 
