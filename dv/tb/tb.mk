@@ -40,6 +40,9 @@ TB_CASES := latency_96_w1 latency_96_w32 latency_192_w1 latency_192_w32 latency_
 # Cases written for coverage holes
 TB_CASES += busy_upset storm_saturate
 
+# HM_STATUS reads that meet a window-ending visit
+TB_CASES += hm_status_timing
+
 TESTS += $(addprefix tb_,$(TB_CASES)) tb_global_reset tb_upset
 
 TB_VLT_DIR := $(BUILD)/tb/vlt
