@@ -43,6 +43,9 @@ TB_CASES += busy_upset storm_saturate
 # Legal configuration changes at the edges of the time tag and glitch filter rules
 TB_CASES += nominal_lowered width_raised_high
 
+# HM_STATUS reads that meet a window-ending visit
+TB_CASES += hm_status_timing
+
 TESTS += $(addprefix tb_,$(TB_CASES)) tb_global_reset tb_upset
 
 TB_VLT_DIR := $(BUILD)/tb/vlt
