@@ -26,6 +26,9 @@ test-input_cond: $(BUILD)/input_cond/input_cond/Vtb_input_cond
 # Widths raised and lowered on lines held high
 TESTS += input_cond_width
 
+# Build the shared simulator once before the parallel runs
+PREBUILD += $(BUILD)/input_cond/input_cond/Vtb_input_cond
+
 .PHONY: test-input_cond_width
 test-input_cond_width: $(BUILD)/input_cond/input_cond/Vtb_input_cond
 	$(call unit_run,input_cond_width,$(BUILD)/input_cond/input_cond/width.log,cd $(BUILD)/input_cond/input_cond && \
