@@ -15,7 +15,6 @@ Design
 - A stopped time base silences TRIGGER as well as COUNT, because the trigger's beat checks that the time base moves.
 - The link receiver's hunt history is not triplicated, so an upset can delay a lock by one frame, with the tower unknown meanwhile.
 - A byte slip of a locked link is recovered within 42 cycles of the first frame at the new alignment, because lock must first drop after four discarded frames. The 32-cycle relock bound holds from the first clean frame after the loss.
-- The time tag decides to start flywheeling from limits registered a cycle earlier, but subtracts the nominal of the present cycle from the count. If a commit changes TIME_NOMINAL so that the new value reaches the time tag in exactly the cycle in which it starts to flywheel, the first cycle field is taken against the new nominal. This was found by reading the RTL, and no test reaches that cycle.
 - Synthesis builds the reset gate in front of the three copies of a voted synchronizer (``busy_i`` and ``pps_i``) once, so their first flops share one net. A transient in that gate reaches all three copies, and acts as at most one false or lost edge of the input.
 - A tile whose two readouts both fail is unavailable, so a track in a tower that it vetoes carries UNKNOWN_VETO and no TRACK_CLEAR. Under the reset configuration engine 0 then does not fire and POLICY bit 1 vetoes the event, so those gammas are lost. With the reset veto map a failed tile costs about one gamma in 16 where the gammas spread evenly over the towers, which is below the 97 % acceptance target. An engine that requires TRACK and forbids TRACK_VETOED, with POLICY bit 1 clear, keeps them and flags them UNKNOWN_VETO, as the programmable policy of the requirements allows. The acceptance cases put their stuck readouts on eight different tiles, and no case was run with a failed tile under either configuration.
 

@@ -42,7 +42,7 @@ module tk_timetag (
 
   assign pps_edge = pps_sync && !pps_prev;
 
-  wire [5:0] state_mismatch;
+  wire [6:0] state_mismatch;
 
   // Hold the time tag state
   wire [CYC_W-1:0] cyc;
@@ -109,7 +109,12 @@ module tk_timetag (
   wire [WIDE_W-1:0] min_less_one_wide = nominal_wide - tolerance_wide - ONE;
   wire [WIDE_W-1:0] max_wide = nominal_wide + tolerance_wide;
   wire [WIDE_W-1:0] half_less_one_wide = half_wide - ONE;
-  wire [WIDE_W-1:0] wrap_half_wide = nominal_wide + half_wide - ONE;
+
+  // Form the thresholds of the first flywheel count, c - N + 1. A step that
+  // starts to flywheel subtracts the nominal in use, which u_limits holds now,
+  // and its flags compare against the limits that u_limits will hold next.
+  wire [WIDE_W-1:0] wrap_nominal_wide = nominal + nominal_wide - ONE;
+  wire [WIDE_W-1:0] wrap_half_wide = nominal + half_wide - ONE;
 
   // Form the limits of the reset configuration
   localparam [WIDE_W-1:0] RESET_N = {1'b0, RESET_NOMINAL};
@@ -120,7 +125,7 @@ module tk_timetag (
   localparam [WIDE_W-1:0] RESET_MIN_LESS_ONE = RESET_MIN - 1'b1;
   localparam [WIDE_W-1:0] RESET_MAX = RESET_N + RESET_T;
   localparam [WIDE_W-1:0] RESET_HALF_LESS_ONE = RESET_HALF - 1'b1;
-  localparam [WIDE_W-1:0] RESET_WRAP_NOMINAL = {RESET_N_LESS_ONE[CYC_W-1:0], 1'b1};
+  localparam [WIDE_W-1:0] RESET_WRAP_NOMINAL = RESET_N + RESET_N - 1'b1;
   localparam [WIDE_W-1:0] RESET_WRAP_HALF = RESET_N + RESET_HALF - 1'b1;
 
   tk_tmr_reg #(
@@ -148,7 +153,7 @@ module tk_timetag (
         max_wide,
         half_wide,
         half_less_one_wide,
-        {nominal_less_one_wide[CYC_W-1:0], 1'b1},
+        wrap_nominal_wide,
         wrap_half_wide
       }),
       .q_o({
@@ -163,6 +168,24 @@ module tk_timetag (
         wrap_half
       }),
       .mismatch_o(state_mismatch[2])
+  );
+
+  // Keep the nominal a cycle longer. The flags of a cycle are set against the
+  // limits of the cycle before, which are therefore the ones in use, and a step
+  // subtracts that nominal, not the one u_limits holds in the same cycle.
+  wire [CYC_W-1:0] nominal_in_use;
+  wire [WIDE_W-1:0] nominal_less_one_in_use;
+
+  tk_tmr_reg #(
+      .WIDTH(CYC_W + WIDE_W),
+      .RESET_VALUE({RESET_N[CYC_W-1:0], RESET_N_LESS_ONE})
+  ) u_in_use (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_i    (1'b1),
+      .d_i       ({nominal[CYC_W-1:0], nominal_less_one}),
+      .q_o       ({nominal_in_use, nominal_less_one_in_use}),
+      .mismatch_o(state_mismatch[6])
   );
 
   // Keep the compare results of the count c = cyc + 1 and of the spacing in
@@ -218,8 +241,8 @@ module tk_timetag (
 
   // Prepare every candidate from registers
   wire [WIDE_W-1:0] count_inc = count + ONE;
-  wire [ CYC_W-1:0] count_wrap = count[CYC_W-1:0] - nominal[CYC_W-1:0];
-  wire [WIDE_W-1:0] count_wrap_inc = count - nominal_less_one;
+  wire [ CYC_W-1:0] count_wrap = count[CYC_W-1:0] - nominal_in_use;
+  wire [WIDE_W-1:0] count_wrap_inc = count - nominal_less_one_in_use;
   wire [WIDE_W-1:0] count_one = ONE;
   wire [WIDE_W-1:0] spacing_inc = spacing + ONE;
   wire [ SEC_W-1:0] sec_inc = sec + {{(SEC_W - 1) {1'b0}}, 1'b1};
