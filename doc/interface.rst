@@ -1433,10 +1433,12 @@ A write command writes its row in the first slot of the row (see Weight rows)
 at least 4 cycles after its PENABLE cycle, with PREADY high in the next cycle.
 It completes with PSLVERR and writes nothing unless the neural path is held. It
 clears the row's uncorrectable mark. A read command reads the row in the first
-slot at or after its PENABLE cycle, with PREADY high 5 cycles later. A command
-therefore takes 5 to 20 cycles. A command with both bits set,
+slot at or after its PENABLE cycle, with PREADY high 5 cycles later. An
+accepted command therefore takes 5 to 20 cycles. A command with both bits set,
 a row outside the layer (64 rows in layer 1, N_CORES in layer 2), or a core or
-output neuron that does not exist completes with PSLVERR.
+output neuron that does not exist completes with PSLVERR. A refused command has
+PREADY high in the cycle after its PENABLE cycle, or 4 cycles after it for a
+write refused because the neural path is not held.
 
 When NN_WSTATUS[1] reports an uncorrectable row, NN_RDATA_LO and NN_RDATA_HI
 hold the data bits of the word as read after the decoder's attempt to correct
