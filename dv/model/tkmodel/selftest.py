@@ -25,6 +25,7 @@ from .neural import (
 )
 from .watchdog import FaultLog, WEIGHT_ECC
 from .stim import Stim
+from .timetag import TimeTag
 
 failures = []
 
@@ -406,6 +407,167 @@ def test_mask_requests():
     check("request withdrawn during the host sequence", host_over_rise(5400), [("host", 5277, 5278)])
 
 
+LOCKED, FLYWHEEL = False, True
+
+
+def pps_pulses(rises):
+    return [change for rise in rises for change in ((rise, 1), (rise + 4, 0))]
+
+
+def tag_fields(time, cycles):
+    fields = []
+    for cycle in cycles:
+        tag, fly = time.at(cycle)
+        fields.append((tag >> 27, tag & 0x7FFFFFF, fly))
+    return fields
+
+
+def from_x(offset):
+    if offset == 0:
+        return "from x"
+    return "from x %s %d" % ("+" if offset > 0 else "-", abs(offset))
+
+
+def test_time_limits():
+    print("Time tag limits at the flywheel start")
+
+    # Rises of pps_i at 1000, 2024 and 3048 make e(n) at n = rise + 2, and each restarts the
+    # second with c = 1003, then 1024 twice. The locked count then reaches c = 1280 > N + T in
+    # x = 4330, where cyc(n) = n - 3051 up to x.
+    pulses = pps_pulses([1000, 2024, 3048])
+    x = 4330
+    window = range(x - 3, x + 4)
+    time = TimeTag(1024, 255, pulses, [], 20000)
+    check("edges two cycles after the rise", time.edges, [1002, 2026, 3050])
+    check("first edge restarts the second", tag_fields(time, [1002, 1003]), [(0, 1002, LOCKED), (1, 0, LOCKED)])
+    check("no early pulse", time.early, 0)
+
+    # Start to flywheel at x with cyc 1280 - 1024 in x + 1, and wrap after cyc 1023 in x + 768
+    flywheel_row = [(3, 1276, LOCKED), (3, 1277, LOCKED), (3, 1278, LOCKED), (3, 1279, LOCKED),
+                    (4, 256, FLYWHEEL), (4, 257, FLYWHEEL), (4, 258, FLYWHEEL)]
+    check("N 1024 unchanged", tag_fields(time, window), flywheel_row)
+    check("N 1024 unchanged, wrap", tag_fields(time, [5098, 5099, 5100]),
+          [(4, 1023, FLYWHEEL), (5, 0, FLYWHEEL), (5, 1, FLYWHEEL)])
+
+    # Raise N to 96000000 and T to 4800
+    for start in window:
+        name = "N 96000000 " + from_x(start - x)
+        time = TimeTag(1024, 255, pulses, [], 96010000, [(start, 96000000, 4800)])
+        if start <= x:
+            # Limit 96004800 at x, so the count runs on locked up to c = 96004801 in 96007851
+            check(name, tag_fields(time, window), [(3, 1276, LOCKED), (3, 1277, LOCKED), (3, 1278, LOCKED),
+                                                   (3, 1279, LOCKED), (3, 1280, LOCKED), (3, 1281, LOCKED),
+                                                   (3, 1282, LOCKED)])
+            check(name + ", late start", tag_fields(time, [96007851, 96007852]),
+                  [(3, 96004800, LOCKED), (4, 4801, FLYWHEEL)])
+        else:
+            # Start at x on the old limits, then cyc = 255 + j in x + j up to 95999999 in x + 95999744
+            check(name, tag_fields(time, window), flywheel_row)
+            check(name + ", no wrap at 1024", tag_fields(time, [5098, 5099]),
+                  [(4, 1023, FLYWHEEL), (4, 1024, FLYWHEEL)])
+            check(name + ", wrap", tag_fields(time, [96004074, 96004075, 96004076]),
+                  [(4, 95999999, FLYWHEEL), (5, 0, FLYWHEEL), (5, 1, FLYWHEEL)])
+
+    # Lower N to 300, which is below the register's range, so only the arithmetic is checked
+    expected = {
+        # Decision at x - 3 on 300 + 255 with c = 1277 gives cyc 977 >= 299, so the next cycle wraps
+        -3: [(3, 1276, LOCKED), (4, 977, FLYWHEEL), (5, 0, FLYWHEEL), (5, 1, FLYWHEEL),
+             (5, 2, FLYWHEEL), (5, 3, FLYWHEEL), (5, 4, FLYWHEEL)],
+        # As from x - 3, one cycle later with c = 1278
+        -2: [(3, 1276, LOCKED), (3, 1277, LOCKED), (4, 978, FLYWHEEL), (5, 0, FLYWHEEL),
+             (5, 1, FLYWHEEL), (5, 2, FLYWHEEL), (5, 3, FLYWHEEL)],
+        # As from x - 3, two cycles later with c = 1279
+        -1: [(3, 1276, LOCKED), (3, 1277, LOCKED), (3, 1278, LOCKED), (4, 979, FLYWHEEL),
+             (5, 0, FLYWHEEL), (5, 1, FLYWHEEL), (5, 2, FLYWHEEL)],
+        # Decision at x on the new set with c = 1280 gives cyc 980, then the wrap
+        0: [(3, 1276, LOCKED), (3, 1277, LOCKED), (3, 1278, LOCKED), (3, 1279, LOCKED),
+            (4, 980, FLYWHEEL), (5, 0, FLYWHEEL), (5, 1, FLYWHEEL)],
+    }
+    for start in window:
+        name = "N 300 " + from_x(start - x)
+        time = TimeTag(1024, 255, pulses, [], 20000, [(start, 300, 255)])
+        if start <= x:
+            check(name, tag_fields(time, window), expected[start - x])
+        else:
+            # Start at x with cyc 256, then count to 299 in x + 44 and wrap
+            check(name, tag_fields(time, window), flywheel_row)
+            check(name + ", wrap", tag_fields(time, [4374, 4375, 4376]),
+                  [(4, 299, FLYWHEEL), (5, 0, FLYWHEEL), (5, 1, FLYWHEEL)])
+
+    # Raise T alone to 256, so a decision at x on the new limit sees c = 1280 = N + T
+    time = TimeTag(1024, 255, pulses, [], 20000, [(x, 1024, 256)])
+    check("T 256 from x", tag_fields(time, window), [(3, 1276, LOCKED), (3, 1277, LOCKED), (3, 1278, LOCKED),
+                                                     (3, 1279, LOCKED), (3, 1280, LOCKED), (4, 257, FLYWHEEL),
+                                                     (4, 258, FLYWHEEL)])
+    time = TimeTag(1024, 255, pulses, [], 20000, [(x + 1, 1024, 256)])
+    check("T 256 from x + 1", tag_fields(time, window), flywheel_row)
+
+    # N 2048 and T 511 with rises at 2045, 4093 and 6141 give cyc(n) = n - 6144 from the
+    # third edge, and c = 2560 > 2559 in x = 8703. N 1024 with T 255 is the lowered set.
+    pulses = pps_pulses([2045, 4093, 6141])
+    x = 8703
+    window = range(x - 3, x + 4)
+    expected = {
+        # Decision at x - 3 on 1024 + 255 with c = 2557 gives cyc 1533 >= 1023, so the next cycle wraps
+        -3: [(3, 2556, LOCKED), (4, 1533, FLYWHEEL), (5, 0, FLYWHEEL), (5, 1, FLYWHEEL),
+             (5, 2, FLYWHEEL), (5, 3, FLYWHEEL), (5, 4, FLYWHEEL)],
+        # As from x - 3, one cycle later with c = 2558
+        -2: [(3, 2556, LOCKED), (3, 2557, LOCKED), (4, 1534, FLYWHEEL), (5, 0, FLYWHEEL),
+             (5, 1, FLYWHEEL), (5, 2, FLYWHEEL), (5, 3, FLYWHEEL)],
+        # As from x - 3, two cycles later with c = 2559
+        -1: [(3, 2556, LOCKED), (3, 2557, LOCKED), (3, 2558, LOCKED), (4, 1535, FLYWHEEL),
+             (5, 0, FLYWHEEL), (5, 1, FLYWHEEL), (5, 2, FLYWHEEL)],
+        # Decision at x on the new set with c = 2560 gives cyc 1536, then the wrap
+        0: [(3, 2556, LOCKED), (3, 2557, LOCKED), (3, 2558, LOCKED), (3, 2559, LOCKED),
+            (4, 1536, FLYWHEEL), (5, 0, FLYWHEEL), (5, 1, FLYWHEEL)],
+    }
+    for start in window:
+        name = "N 2048 to 1024 " + from_x(start - x)
+        time = TimeTag(2048, 511, pulses, [], 20000, [(start, 1024, 255)])
+        if start <= x:
+            check(name, tag_fields(time, window), expected[start - x])
+        else:
+            # Decision at x on 2048 gives cyc 2560 - 2048 = 512, which counts to 1023 in x + 512
+            check(name, tag_fields(time, window), [(3, 2556, LOCKED), (3, 2557, LOCKED), (3, 2558, LOCKED),
+                                                   (3, 2559, LOCKED), (4, 512, FLYWHEEL), (4, 513, FLYWHEEL),
+                                                   (4, 514, FLYWHEEL)])
+            check(name + ", wrap", tag_fields(time, [9215, 9216, 9217]),
+                  [(4, 1023, FLYWHEEL), (5, 0, FLYWHEEL), (5, 1, FLYWHEEL)])
+
+    # N 2000 and T 0 with rises at 1997, 3997 and 5997 restart at c = 2000, so cyc(n) = n - 6000
+    # from the third edge and c = 2001 > 2000 in x = 8000. N 1024 with T 0 is the lowered set.
+    pulses = pps_pulses([1997, 3997, 5997])
+    x = 8000
+    window = range(x - 3, x + 4)
+    expected = {
+        # Decision at x - 3 on 1024 + 0 with c = 1998 gives cyc 974, which counts to 1023 in 8047
+        -3: [(3, 1997, LOCKED), (4, 974, FLYWHEEL), (4, 975, FLYWHEEL), (4, 976, FLYWHEEL),
+             (4, 977, FLYWHEEL), (4, 978, FLYWHEEL), (4, 979, FLYWHEEL)],
+        # As from x - 3, one cycle later with c = 1999
+        -2: [(3, 1997, LOCKED), (3, 1998, LOCKED), (4, 975, FLYWHEEL), (4, 976, FLYWHEEL),
+             (4, 977, FLYWHEEL), (4, 978, FLYWHEEL), (4, 979, FLYWHEEL)],
+        # As from x - 3, two cycles later with c = 2000
+        -1: [(3, 1997, LOCKED), (3, 1998, LOCKED), (3, 1999, LOCKED), (4, 976, FLYWHEEL),
+             (4, 977, FLYWHEEL), (4, 978, FLYWHEEL), (4, 979, FLYWHEEL)],
+        # Decision at x on the new set with c = 2001 gives cyc 977
+        0: [(3, 1997, LOCKED), (3, 1998, LOCKED), (3, 1999, LOCKED), (3, 2000, LOCKED),
+            (4, 977, FLYWHEEL), (4, 978, FLYWHEEL), (4, 979, FLYWHEEL)],
+    }
+    for start in window:
+        name = "N 2000 to 1024 " + from_x(start - x)
+        time = TimeTag(2000, 0, pulses, [], 20000, [(start, 1024, 0)])
+        if start <= x:
+            check(name, tag_fields(time, window), expected[start - x])
+            check(name + ", wrap", tag_fields(time, [8047, 8048, 8049]),
+                  [(4, 1023, FLYWHEEL), (5, 0, FLYWHEEL), (5, 1, FLYWHEEL)])
+        else:
+            # Decision at x on 2000 gives cyc 2001 - 2000 = 1, which counts to 1023 in x + 1023
+            check(name, tag_fields(time, window), [(3, 1997, LOCKED), (3, 1998, LOCKED), (3, 1999, LOCKED),
+                                                   (3, 2000, LOCKED), (4, 1, FLYWHEEL), (4, 2, FLYWHEEL),
+                                                   (4, 3, FLYWHEEL)])
+            check(name + ", wrap", tag_fields(time, [9023, 9024, 9025]),
+                  [(4, 1023, FLYWHEEL), (5, 0, FLYWHEEL), (5, 1, FLYWHEEL)])
+
 def main():
     test_crc()
     test_neuron()
@@ -415,6 +577,7 @@ def main():
     test_lost_rows()
     test_mask_requests()
     test_hold_spans()
+    test_time_limits()
     if failures:
         print("FAIL model_selftest: %d checks failed" % len(failures))
         return 1
