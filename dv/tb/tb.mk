@@ -46,6 +46,9 @@ TB_CASES += nominal_lowered width_raised_high
 # HM_STATUS reads that meet a window-ending visit
 TB_CASES += hm_status_timing
 
+# New time tag limits used from the cycle after the flywheel start decision
+TB_CASES += nominal_at_flywheel_start
+
 TESTS += $(addprefix tb_,$(TB_CASES)) tb_global_reset tb_upset
 
 TB_VLT_DIR := $(BUILD)/tb/vlt

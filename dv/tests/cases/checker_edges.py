@@ -137,7 +137,124 @@ def width_raised_high(stim):
 
 width_raised_high.seed = 142
 
+
+# Limits (TIME_NOMINAL, TIME_TOLERANCE) before and after the change
+RAISED = ((1024, 255), (96000000, 4800))
+LOWERED = ((1200, 0), (1024, 255))
+WRAP = ((4096, 1021), (1024, 255))
+
+# A host commit with the engine idle and nothing in flight has d = r + 457, and
+# the time tag uses a new TIME_NOMINAL (word 7) from d + 16
+NOMINAL_IN_USE = 473
+
+# Changes in turn, each with the flywheel cycle (1 to 3) whose tag it captures
+NOMINAL_RUNS = [
+    (WRAP, 1), (RAISED, 1), (LOWERED, 1), (RAISED, 2), (WRAP, 2), (RAISED, 3),
+    (LOWERED, 2), (LOWERED, 3), (WRAP, 3),
+]
+
+
+def _commit_limits(stim, request, limits):
+    """Write both limits and CTRL.COMMIT so that the commit has a given request cycle."""
+    stim.timed_wr(request - 9, C.TIME_NOMINAL, limits[0])
+    stim.timed_wr(request - 5, C.TIME_TOLERANCE, limits[1])
+    stim.timed_wr(request - 1, C.CTRL, 1)
+
+
+def _in_use(model, nominal, after):
+    """First cycle after a given one from which the time tag uses a nominal."""
+    for cycle, value, _ in model.time_changes:
+        if value == nominal and cycle > after:
+            return cycle
+    raise SystemExit("TIME_NOMINAL %d is never used after cycle %d" % (nominal, after))
+
+
+def _first_wrap(model, decision):
+    """Cycle of the first wrap after a flywheel start, or None."""
+    for start, _, cyc, fly, _ in model.time.segments:
+        if fly and cyc == 0 and start > decision + 1:
+            return start
+    return None
+
+
+def nominal_at_flywheel_start(stim):
+    """TIME_NOMINAL raised, lowered, and lowered to a wrap at x + 3, each used from x + 1 after the flywheel start in x."""
+    limits = NOMINAL_RUNS[0][0][0]
+    origin = casekit.setup(stim, words=[(C.TIME_NOMINAL, limits[0]), (C.TIME_TOLERANCE, limits[1])])
+    gen = casekit.generator(stim)
+    model = casekit.predict(stim)
+    locked = not model.time.flywheel_at(origin)
+    free = origin + 64
+    hold = origin
+    decisions = []
+    captures = []
+
+    for (old, new), offset in NOMINAL_RUNS:
+        spacing = old[0] - old[1]
+        first = max(decisions[-1][0] + 8 if decisions else origin, hold - spacing)
+
+        # Bring back the old limits before the second pulse
+        if limits != old:
+            _commit_limits(stim, free + 9, old)
+            model = casekit.predict(stim)
+            restore = [c for c in model.commits if c.host and c.request == free + 9][0]
+            first = max(first, _in_use(model, old[0], free) - spacing + 8)
+            free = restore.settle_end + 1
+
+        # Re-acquire on two pulses at the shortest spacing, unless still locked from reset
+        after = origin
+        if decisions or not locked:
+            stim.pps_pulse(first)
+            stim.pps_pulse(first + spacing)
+            after = first + spacing + 2
+            model = casekit.predict(stim)
+
+        # Commit the new limits so that the time tag uses them from the cycle after the decision
+        decision = _flywheel_start(model, after) - 1
+        request = decision + 1 - NOMINAL_IN_USE
+        if request - 9 < free:
+            raise SystemExit("commit at %d meets the accesses before %d" % (request, free))
+        _commit_limits(stim, request, new)
+        model = casekit.predict(stim)
+        commit = [c for c in model.commits if c.host and c.request == request][0]
+        decisions.append((decision, after, new[0]))
+        stim.note(
+            "limits %d %d to %d %d: request %d, drain end %d, decision in %d"
+            % (old[0], old[1], new[0], new[1], request, commit.drain, decision)
+        )
+
+        # Capture the tag in one of the first three flywheel cycles, after the settle and around a later wrap
+        captures += [decision + offset - 1, commit.settle_end + 8]
+        cycle = commit.settle_end + 8 + 4 * ACCESS_GAP
+        wrap = _first_wrap(model, decision)
+        if wrap is not None and decision + 3 < wrap < decision + 1100:
+            captures += [wrap - 2, max(wrap - 1 + 4 * ACCESS_GAP, cycle)]
+            cycle = captures[-1] + 4 * ACCESS_GAP
+        hold = captures[-1] + 8
+
+        # Decide one gamma on the flywheeling tag after the settle
+        last = casekit.mix(gen, commit.settle_end + 64, 1, 260, charged_every=0)
+        free = max(cycle, commit.settle_end + 1)
+        limits = new
+    casekit.finish(stim, max(free, last))
+
+    # Check every corner on the whole case, then expect the snapshots from it
+    model = casekit.predict(stim)
+    for decision, after, nominal in decisions:
+        start = _flywheel_start(model, after)
+        change = _in_use(model, nominal, decision - NOMINAL_IN_USE)
+        if (start, change) != (decision + 1, decision + 1):
+            raise SystemExit(
+                "flywheel start in %d and nominal %d from %d, not both in %d" % (start, nominal, change, decision + 1)
+            )
+    for setup in captures:
+        _time_snapshot(stim, model, setup)
+
+
+nominal_at_flywheel_start.seed = 143
+
 CASES = {
     "nominal_lowered": nominal_lowered,
     "width_raised_high": width_raised_high,
+    "nominal_at_flywheel_start": nominal_at_flywheel_start,
 }
