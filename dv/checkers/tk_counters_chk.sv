@@ -43,6 +43,8 @@ module tk_counters_chk (
   localparam CYC_W = `TK_TAG_CYC_W;
   localparam SEC_W = `TK_TAG_SEC_W;
   localparam [SEC_W-1:0] SECOND_STEP = 1;
+  localparam [CYC_W-1:0] CYCLE_STEP = 1;
+  localparam [CYC_W:0] COUNT_STEP = 1;
 
   wire [CYC_W-1:0] cycle_field = time_tag_o[CYC_W-1:0];
   wire [SEC_W-1:0] second_field = time_tag_o[`TK_TAG_W-1:CYC_W];
@@ -68,18 +70,44 @@ module tk_counters_chk (
   end
 
   // Keep the flywheel state of the cycle before
+  reg run_before;
   reg flywheel_before;
   reg wrap_due;
   reg step_before;
   reg [SEC_W-1:0] second_before;
+  reg [CYC_W-1:0] cycle_before;
   wire at_nominal = flywheel_o && cycle_field >= nominal_in_use;
+  wire start_seen = run_before && flywheel_o && !flywheel_before;
 
   always @(posedge clk) begin
+    run_before <= rst_n;
     flywheel_before <= rst_n && flywheel_o;
     wrap_due <= rst_n && at_nominal;
     step_before <= pps_step;
     second_before <= second_field;
+    cycle_before <= cycle_field;
   end
+
+  // A flywheel start from lock takes c - N from the count and the nominal of the
+  // deciding cycle, even where a new nominal comes into use in the next one
+  a_flywheel_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_seen |-> cycle_field == cycle_before + CYCLE_STEP - nominal_before);
+  a_flywheel_start_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_seen |-> second_field == second_before + SECOND_STEP);
+
+  // While it flywheels on, the cycle field counts up and wraps once it reaches N - 1 of
+  // the cycle before, and only the wrap steps the second
+  wire [CYC_W:0] before_count = {1'b0, cycle_before} + COUNT_STEP;
+  wire wrap_before = before_count >= {1'b0, nominal_before};
+
+  a_flywheel_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flywheel_o && flywheel_before |-> cycle_field == (wrap_before ? '0 : cycle_before + CYCLE_STEP));
+  a_flywheel_step_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flywheel_o && flywheel_before |-> second_field == second_before + (wrap_before ? SECOND_STEP : '0));
 
   // A flywheeling cycle field reaches the nominal only as the flywheel starts or
   // the nominal in use drops, because either can leave the count above it

@@ -6,9 +6,10 @@
 module tb_counters;
 
   localparam N_ENG = 16;
-  localparam MAX_CYCLES = 300000;
+  localparam MAX_CYCLES = 500000;
   localparam LRST_GAP_MAX = 350;
   localparam CFG_DELAY = 3;
+  localparam START_AFTER = 3000;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -109,6 +110,8 @@ module tb_counters;
   // Model state
   int cycle;
   int errors = 0;
+  int tag_errors = 0;
+  int error_lines = 20;
   string test_name;
   longint unsigned m_elapsed, m_live, m_dead, m_counted;
   longint unsigned m_snap_elapsed, m_snap_live, m_snap_dead, m_snap_time;
@@ -137,7 +140,14 @@ module tb_counters;
   int unsigned limit_nominal;
   int unsigned limit_tolerance;
   int limit_changes = 0;
+  int tolerance_lag = 1;
   int above_nominal = 0;
+
+  // Last flywheel start from lock in the model
+  int fly_start_at = -1;
+  longint unsigned fly_start_cyc;
+  int start_runs = 0;
+  int start_checked = 0;
 
   // Time tag model
   longint unsigned t_cyc, t_sec;
@@ -178,7 +188,7 @@ module tb_counters;
 
   task automatic fail(input string msg);
     errors++;
-    if (errors < 20) $display("[%0d] ERROR %s", cycle, msg);
+    if (errors < error_lines) $display("[%0d] ERROR %s", cycle, msg);
   endtask
 
   task automatic check(input longint unsigned got, input longint unsigned exp, input string what);
@@ -214,6 +224,8 @@ module tb_counters;
         t_last_edge = -1;
         t_cyc = c - nominal;
         t_sec = t_sec + 1;
+        fly_start_at = n;
+        fly_start_cyc = t_cyc;
       end else begin
         t_cyc = c;
       end
@@ -426,9 +438,9 @@ module tb_counters;
     drive_pps(n);
     pps_h[n] = pps;
 
-    // Apply a planned limit change, the nominal one cycle ahead of the tolerance as a copy loads them
+    // Apply a planned limit change, by default the nominal one cycle ahead of the tolerance as a copy loads them
     if (limit_change_at >= 0 && n == limit_change_at) cfg_nominal = 27'(limit_nominal);
-    if (limit_change_at >= 0 && n == limit_change_at + 1) begin
+    if (limit_change_at >= 0 && n == limit_change_at + tolerance_lag) begin
       cfg_tolerance = 24'(limit_tolerance);
       limit_change_at = -1;
       limit_changes++;
@@ -519,7 +531,9 @@ module tb_counters;
     check(snap_live, m_snap_live, "snapshot live");
     check(snap_dead, m_snap_dead, "snapshot dead");
     check(snap_time, m_snap_time, "snapshot time");
-    check(time_tag, {t_sec[20:0], t_cyc[26:0]}, "time tag");
+    check(time_tag[47:27], t_sec[20:0], "time tag second");
+    check(time_tag[26:0], t_cyc[26:0], "time tag cycle");
+    if (time_tag != {t_sec[20:0], t_cyc[26:0]}) tag_errors++;
     check(flywheel, t_fly, "flywheel");
     check(pps_early_count, m_early, "early count");
     check(pps_step_count, m_step, "phase steps");
@@ -601,14 +615,88 @@ module tb_counters;
     repeat (cycles) step();
   endtask
 
+  // Send PPS at the given period until the time tag restarts or re-acquires, then stop it
+  task automatic lock_on_pps(input int period);
+    int locks;
+    int limit;
+    locks = restarts + reacquires;
+    limit = cycle + 4 * period;
+    pps_mode = 0;
+    pps_period = period;
+    next_pps = cycle + 10;
+    while (restarts + reacquires == locks && cycle < limit) step();
+    pps_mode = 2;
+    if (t_fly || t_cyc != 0) fail("the time tag did not lock on PPS");
+  endtask
+
+  // Lock with the old limits, stop PPS and bring the new limits into use at the
+  // given offset from the cycle that decides the flywheel start with the old ones
+  task automatic start_case(input string name, input int unsigned old_nominal,
+                            input int unsigned old_tolerance, input int unsigned new_nominal,
+                            input int unsigned new_tolerance, input int offset);
+    int decide;
+    int in_use;
+    int expect_at;
+    longint unsigned expect_cyc;
+    int tag_errors_before;
+
+    // Settle the old limits and lock
+    change_limits(1, old_nominal, old_tolerance);
+    repeat (8) step();
+    lock_on_pps(old_nominal);
+
+    // Predict the start by hand. A start is decided in the first cycle whose count
+    // c = cyc + 1 passes N + T of that cycle, and the first flywheel count is c - N.
+    decide = cycle + int'(64'(old_nominal + old_tolerance) - t_cyc);
+    in_use = decide + offset;
+    if (offset >= 1) begin
+      expect_at = decide;
+    end else begin
+      expect_at = decide + int'(new_nominal + new_tolerance) - int'(old_nominal + old_tolerance);
+      if (expect_at < in_use) expect_at = in_use;
+    end
+    expect_cyc = 64'(old_nominal + old_tolerance + 1) + 64'(expect_at - decide);
+    expect_cyc -= offset >= 1 ? 64'(old_nominal) : 64'(new_nominal);
+    if (expect_at > decide + START_AFTER) expect_at = -1;
+    $display("[%0d] %s: locked at nominal %0d tolerance %0d, start decided in %0d, limits in use from %0d",
+             cycle, name, old_nominal, old_tolerance, decide, in_use);
+
+    // Change the limits three cycles ahead of their use and run on
+    change_limits(in_use - CFG_DELAY - cycle, new_nominal, new_tolerance);
+    fly_start_at = -1;
+    tag_errors_before = tag_errors;
+    while (cycle <= decide + START_AFTER) step();
+    start_runs++;
+
+    // Check that the sweep met the start that it was planned for
+    if (fly_start_at != expect_at) begin
+      fail($sformatf("%s offset %0d: flywheel start in %0d, planned for %0d", name, offset,
+                     fly_start_at, expect_at));
+    end else if (expect_at >= 0) begin
+      check(fly_start_cyc, expect_cyc, $sformatf("%s offset %0d: first flywheel count", name, offset));
+      start_checked++;
+    end
+    $display("[%0d] %s offset %0d: flywheel start in %0d with count %0d, time tag wrong in %0d cycles",
+             cycle, name, offset, fly_start_at, fly_start_at >= 0 ? fly_start_cyc : 0,
+             tag_errors - tag_errors_before);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "counters";
+    void'($value$plusargs("error_lines=%d", error_lines));
     if ($value$plusargs("seed=%d", seed)) rng = 64'(seed) * 64'h2545_F491_4F6C_DD1D + 7;
     cycle = 0;
     if (test_name == "counters_nominal") begin
       cfg_nominal   = `TK_DEF_TIME_NOMINAL;
       cfg_tolerance = `TK_DEF_TIME_TOLERANCE;
+    end
+    if (test_name == "counters_nominal_start") begin
+      cfg_nominal   = 27'd1024;
+      cfg_tolerance = 24'd255;
+      tolerance_lag = 0;
+      pps_mode = 2;
+      pps_period = 1024;
     end
     repeat (5) @(posedge clk);
 
@@ -668,6 +756,22 @@ module tb_counters;
       if (limit_changes != 14) fail("a planned limit change was not applied");
       if (above_nominal < 3) fail("too few flywheel counts above a lowered nominal");
       if (reacquires < 1) fail("the time tag did not re-acquire at the new nominal");
+    end else if (test_name == "counters_nominal_start") begin
+      // Sweep the first cycle of the new limits from three before to three after the decision.
+      // A nominal of 300 lies below the register range, which the unit does not check, and
+      // makes the first flywheel counts wrap 44 cycles after the start.
+      for (int offset = -3; offset <= 3; offset++) begin
+        start_case("raised", 1024, 255, 96000000, 255, offset);
+        start_case("lowered", 2000, 0, 1024, 0, offset);
+        start_case("lowered to 300", 1024, 255, 300, 255, offset);
+        start_case("first count past the new nominal", 4200, 1040, 1024, 255, offset);
+        start_case("first count below the new nominal", 4000, 999, 1024, 255, offset);
+        start_case("tolerance lowered", 2000, 450, 2000, 100, offset);
+        start_case("tolerance raised", 2000, 100, 2000, 450, offset);
+      end
+      $display("[%0d] start cases %0d, planned starts checked %0d, limit changes %0d", cycle,
+               start_runs, start_checked, limit_changes);
+      if (start_runs != 49 || limit_changes != 98) fail("a start case or limit change was not run");
     end else begin
       // Locked on a nominal PPS
       run_pps(0, 1000, 5200, 300);
