@@ -105,8 +105,13 @@ module tk_timetag (
   wire [WIDE_W-1:0] tolerance_wide = {{(WIDE_W - TOL_W) {1'b0}}, cfg_tolerance};
   wire [WIDE_W-1:0] half_wide = {2'b00, cfg_nominal[CYC_W-1:1]};
   wire [WIDE_W-1:0] nominal_less_one_wide = nominal_wide - ONE;
-  wire [WIDE_W-1:0] min_wide = nominal_wide - tolerance_wide;
-  wire [WIDE_W-1:0] min_less_one_wide = nominal_wide - tolerance_wide - ONE;
+  // Clamp the shortest period at zero. A commit loads TIME_NOMINAL a cycle
+  // before TIME_TOLERANCE, so for one cycle a lowered nominal can meet an old
+  // tolerance above it, and every count then reaches the minimum.
+  wire tolerance_at_nominal = tolerance_wide >= nominal_wide;
+  wire tolerance_over_nominal = tolerance_wide > nominal_wide;
+  wire [WIDE_W-1:0] min_wide = tolerance_over_nominal ? ZERO : nominal_wide - tolerance_wide;
+  wire [WIDE_W-1:0] min_less_one_wide = tolerance_at_nominal ? ZERO : nominal_wide - tolerance_wide - ONE;
   wire [WIDE_W-1:0] max_wide = nominal_wide + tolerance_wide;
   wire [WIDE_W-1:0] half_less_one_wide = half_wide - ONE;
 
