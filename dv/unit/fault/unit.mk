@@ -5,11 +5,12 @@ VERILATOR ?= verilator
 
 include dv/unit/run.mk
 
-FAULT_TESTS := fault_mgr fault_mgr_random
+FAULT_TESTS := fault_mgr fault_mgr_random fault_wd_change
 TESTS += $(FAULT_TESTS) upset_count
 
 FAULT_SEED_fault_mgr := 1
 FAULT_SEED_fault_mgr_random := 20071
+FAULT_SEED_fault_wd_change := 3
 
 FAULT_RTL := rtl/tk_fault_mgr.v rtl/tk_fault_watch.v rtl/tk_tmr_reg.v rtl/tk_log_fifo.v \
 	rtl/tk_secded_enc.v rtl/tk_secded_dec.v
