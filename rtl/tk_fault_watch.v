@@ -16,7 +16,7 @@ module tk_fault_watch (
 );
 
   localparam CNT_W = `TK_WD_TIMEOUT_W;
-  localparam STATE_W = 3 + CNT_W;
+  localparam STATE_W = 2 + CNT_W;
 
   // Watch states
   localparam [1:0] ST_RUN = 2'd0;
@@ -26,29 +26,27 @@ module tk_fault_watch (
   localparam [CNT_W-1:0] RESET_LAST = `TK_LOCAL_RST_CYCLES - 1;
   localparam [CNT_W-1:0] SETTLE_LAST = `TK_SETTLE - 1;
 
-  // Silent cycles plus two while running, so the timer compares with the timeout a cycle ahead
-  localparam [CNT_W-1:0] RUN_FIRST = 2;
+  // Silent cycles while running, the present one included
+  localparam [CNT_W-1:0] RUN_FIRST = 1;
 
-  localparam [STATE_W-1:0] STATE_RESET = {ST_RUN, 1'b0, RUN_FIRST};
+  localparam [STATE_W-1:0] STATE_RESET = {ST_RUN, RUN_FIRST};
 
-  // Mode, expiry flag and one counter for silence, reset length and settle length
+  // Mode and one counter for silence, reset length and settle length
   wire [STATE_W-1:0] state_q;
-  wire [1:0] mode = state_q[CNT_W+1+:2];
-  wire expired = state_q[CNT_W];
+  wire [1:0] mode = state_q[CNT_W+:2];
   wire [CNT_W-1:0] count = state_q[0+:CNT_W];
   wire [CNT_W-1:0] count_inc = count + 1'b1;
 
-  // Time out a timeout of 0 or 1 at once, any other from the flag set a cycle earlier
-  wire timeout_small = cfg_timeout_i[CNT_W-1:1] == {(CNT_W - 1) {1'b0}};
-  wire timeout = (mode == ST_RUN) && !heartbeat_i && (expired || timeout_small);
+  // Time out when the silent count reaches the timeout held in this cycle. The count
+  // starts at 1, so a timeout of 0 acts as 1, and it never wraps, because every
+  // timeout is reached by 65535.
+  wire timeout = (mode == ST_RUN) && !heartbeat_i && (count >= cfg_timeout_i);
 
   reg [1:0] mode_next;
-  reg expired_next;
   reg [CNT_W-1:0] count_next;
 
   always @* begin
-    mode_next = mode;
-    expired_next = 1'b0;
+    mode_next  = mode;
     count_next = count_inc;
     case (mode)
       ST_RUN: begin
@@ -57,8 +55,6 @@ module tk_fault_watch (
         end else if (timeout) begin
           mode_next  = ST_RESET;
           count_next = {CNT_W{1'b0}};
-        end else begin
-          expired_next = count >= cfg_timeout_i;
         end
       end
       ST_RESET: begin
@@ -87,7 +83,7 @@ module tk_fault_watch (
       .clk       (clk),
       .rst_n     (rst_n),
       .load_i    (1'b1),
-      .d_i       ({mode_next, expired_next, count_next}),
+      .d_i       ({mode_next, count_next}),
       .q_o       (state_q),
       .mismatch_o(mismatch_o)
   );

@@ -42,22 +42,15 @@ module tk_fault_watch_chk (
   assert property (@(posedge clk) live && unit_rst_o |-> unit_settle_o)
   else $error("%m: local reset outside its settle time");
 
-  // Reset a unit no later than its timeout, and never earlier. The timer checks a
-  // timeout of 2 or more against the value of the cycle before, so the bounds hold
-  // while that value is steady.
-  reg [`TK_WD_TIMEOUT_W-1:0] timeout_past;
-  reg [`TK_WD_TIMEOUT_W-1:0] timeout_past2;
-  always @(posedge clk) begin
-    timeout_past  <= cfg_timeout_i;
-    timeout_past2 <= timeout_past;
-  end
-  wire timeout_steady = cfg_timeout_i == timeout_past && cfg_timeout_i == timeout_past2;
+  // Reset a unit after the first silent cycle whose count reaches the timeout held in
+  // that cycle, and never otherwise. A timeout of 0 acts as 1.
+  wire due = mode == 2'd0 && !heartbeat_i && silent + 1 >= int'(cfg_timeout_i);
 
   a_progress :
-  assert property (@(posedge clk) live && timeout_steady && mode == 2'd0 && cfg_timeout_i != 0 |-> silent < int'(cfg_timeout_i))
-  else $error("%m: unit silent past its timeout without a reset");
+  assert property (@(posedge clk) live && due |=> unit_rst_o)
+  else $error("%m: unit silent for its timeout without a reset");
   a_no_early_reset :
-  assert property (@(posedge clk) live && cfg_timeout_i == timeout_past && mode == 2'd0 && !heartbeat_i && silent + 1 < int'(cfg_timeout_i) |=> !unit_rst_o)
+  assert property (@(posedge clk) live && mode == 2'd0 && !due |=> !unit_rst_o)
   else $error("%m: local reset before the timeout");
 
   // Hold the reset 16 cycles and the settle 128 more
