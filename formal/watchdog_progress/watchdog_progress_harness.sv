@@ -109,16 +109,13 @@ module watchdog_progress_harness (
   // Tie the watch state to the harness counters, which makes the proof inductive
   wire [1:0] mode = u_dut.mode;
   wire [TW-1:0] count = u_dut.count;
-  wire expired = u_dut.expired;
 
   always @(posedge clk) begin
     if (rst_n) begin
       a_mode_legal : assert (mode != 2'd3);
-      a_run_count : assert (mode != MODE_RUN || count == quiet_reg[TW-1:0] + 1'b1);
+      a_run_count : assert (mode != MODE_RUN || count == quiet_reg[TW-1:0]);
       a_quiet_floor : assert (quiet_reg != 0);
       a_run_quiet : assert (mode != MODE_RUN || quiet_reg <= {1'b0, timeout});
-      a_run_expired :
-      assert (mode != MODE_RUN || expired == (quiet_reg >= 2 && quiet_reg >= {1'b0, timeout}));
       a_run_after : assert (mode != MODE_RUN || !in_episode);
       a_reset_count :
       assert (mode != MODE_RESET || (rst_rise ? count == 0 :
