@@ -598,6 +598,7 @@ module tb_coinc;
     #1;
     ref_cycle();
     if (test_name == "coinc_upset") check_mismatch();
+    if (test_name == "coinc_delay_change") delay_check();
     if (cycle % 50000 == 0)
       $display(
           "%s: cycle %0d, %0d events, %0d checks, %0d errors",
@@ -715,6 +716,7 @@ module tb_coinc;
   `include "tb_coinc_directed.svh"
   `include "tb_coinc_random.svh"
   `include "tb_coinc_upset.svh"
+  `include "tb_coinc_delay.svh"
 
   initial begin
     int seed;
@@ -740,6 +742,7 @@ module tb_coinc;
     rst_n = 1;
     cycle = 0;
     ref_reset();
+    delay_ref_reset();
     running = 1;
     apply_and_check();
     #1;
@@ -748,6 +751,7 @@ module tb_coinc;
     if (test_name == "coinc_directed") run_directed();
     else if (test_name == "coinc_random") run_random();
     else if (test_name == "coinc_upset") run_upset();
+    else if (test_name == "coinc_delay_change") run_delay_change();
     else begin
       $display("FAIL %s: unknown test", test_name);
       $finish(0);

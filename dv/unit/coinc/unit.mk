@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 
 include dv/unit/run.mk
 
-TESTS += coinc_directed coinc_random coinc_upset
+TESTS += coinc_directed coinc_random coinc_upset coinc_delay_change
 
 COINC_DIR := dv/unit/coinc
 COINC_RTL := rtl/tk_coinc.v rtl/tk_coinc_cond.v rtl/tk_trig_window.v rtl/tk_tile_delay.v \
@@ -13,7 +13,7 @@ COINC_RTL := rtl/tk_coinc.v rtl/tk_coinc_cond.v rtl/tk_trig_window.v rtl/tk_tile
 COINC_CHK := dv/checkers/tk_coinc_chk.sv dv/checkers/tk_tower_delay_chk.sv dv/checkers/tk_stretch_chk.sv
 COINC_TB := $(COINC_DIR)/tb_coinc.sv
 COINC_TB_INC := $(COINC_DIR)/tb_coinc_directed.svh $(COINC_DIR)/tb_coinc_random.svh \
-	$(COINC_DIR)/tb_coinc_upset.svh
+	$(COINC_DIR)/tb_coinc_upset.svh $(COINC_DIR)/tb_coinc_delay.svh
 COINC_SEED ?= 1
 
 COINC_SIM := $(BUILD)/coinc/tb/Vtb_coinc
@@ -29,7 +29,7 @@ $(COINC_SIM): $(COINC_RTL) $(COINC_CHK) $(COINC_TB) $(COINC_TB_INC)
 
 PREBUILD += $(COINC_SIM)
 
-.PHONY: test-coinc_directed test-coinc_random test-coinc_upset
+.PHONY: test-coinc_directed test-coinc_random test-coinc_upset test-coinc_delay_change
 
-test-coinc_directed test-coinc_random test-coinc_upset: test-%: $(COINC_SIM)
+test-coinc_directed test-coinc_random test-coinc_upset test-coinc_delay_change: test-%: $(COINC_SIM)
 	$(call unit_run,$*,$(BUILD)/coinc/$*/run.log,cd $(BUILD)/coinc/$* && ../tb/Vtb_coinc +verilator+quiet +test=$* +seed=$(COINC_SEED) $(call cov_file,$*))
