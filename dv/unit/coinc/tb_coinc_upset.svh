@@ -2,11 +2,7 @@
 
   typedef enum int {
     UPSET_STAGE,
-    UPSET_OUT,
-    UPSET_TAP,
-    UPSET_VALID,
-    UPSET_ZERO,
-    UPSET_ONE,
+    UPSET_LINE_AGE,
     UPSET_AGE,
     UPSET_STAMP,
     UPSET_T0,
@@ -17,17 +13,13 @@
     UPSET_KINDS
   } upset_kind_t;
 
-  localparam STAGES = `TK_DELAY_MAX - 1;
+  localparam STAGES = `TK_DELAY_MAX;
   localparam BEAT_W = 4;
   localparam PERIOD_DECODE_W = `TK_CAL_PERIOD_W + 2;
 
   string upset_names[UPSET_KINDS] = '{
       "stage",
-      "out",
-      "tap",
-      "valid",
-      "zero",
-      "one",
+      "line age",
       "age",
       "stamp",
       "t0",
@@ -56,13 +48,8 @@
             UPSET_STAGE:
             dut.g_tower[gw].u_delay.stage_reg[upset_index][upset_bit] =
                 ~dut.g_tower[gw].u_delay.stage_reg[upset_index][upset_bit];
-            UPSET_OUT:
-            dut.g_tower[gw].u_delay.out_reg[upset_bit] = ~dut.g_tower[gw].u_delay.out_reg[upset_bit];
-            UPSET_TAP:
-            dut.g_tower[gw].u_delay.tap_reg[upset_bit] = ~dut.g_tower[gw].u_delay.tap_reg[upset_bit];
-            UPSET_VALID: dut.g_tower[gw].u_delay.valid_reg = ~dut.g_tower[gw].u_delay.valid_reg;
-            UPSET_ZERO: dut.g_tower[gw].u_delay.zero_reg = ~dut.g_tower[gw].u_delay.zero_reg;
-            UPSET_ONE: dut.g_tower[gw].u_delay.one_reg = ~dut.g_tower[gw].u_delay.one_reg;
+            UPSET_LINE_AGE:
+            dut.g_tower[gw].u_delay.age_reg[upset_bit] = ~dut.g_tower[gw].u_delay.age_reg[upset_bit];
             default: ;
           endcase
         end
@@ -129,15 +116,15 @@
   endtask
 
   // Flip one flop in the cycle being applied, and tell the model what the
-  // specified output becomes. The registers of a tower delay hold the state of
-  // cycle n - 1 - k in stage k, and the decoded delay of the cycle before.
+  // specified output becomes. Stage k of a tower delay holds the state of cycle
+  // n - 1 - k, and its age register the cycles since the last clear before n.
   task automatic inject_upset();
     int n;
     int w;
     int d;
-    int tap;
-    bit clear_now;
+    int age;
     bit valid_now;
+    bit valid_flipped;
     bit seen;
     upset_due = 1'b0;
     n = cycle;
@@ -146,54 +133,24 @@
     upset_copy = rnd() % 3;
     w = upset_tower;
     d = int'(cfg_tower_delay[DW*w+:DW]);
-    clear_now = flush || local_rst;
-    valid_now = !clear_now && (n + 1 - d > last_clear);
+    age = (n - last_clear > 63) ? 63 : n - last_clear;
     seen = 1'b0;
     case (upset_kind)
       UPSET_STAGE: begin
         upset_index = rnd() % STAGES;
-        upset_bit = rnd() % TOWER_W;
-        if (d >= 2 && upset_index <= d - 2) begin
-          source_flip[(n-1-upset_index)%HIST][w] ^= TOWER_W'(1) << upset_bit;
-          seen = 1'b1;
-        end
+        upset_bit   = rnd() % TOWER_W;
+        source_flip[(n-1-upset_index)%HIST][w] ^= TOWER_W'(1) << upset_bit;
+        seen = d >= 1 && upset_index <= d - 1 && n - 1 - upset_index > last_clear;
       end
-      UPSET_OUT: begin
-        upset_bit = rnd() % TOWER_W;
-        if (d != 0) begin
-          output_flip[n%HIST][w] ^= TOWER_W'(1) << upset_bit;
-          seen = 1'b1;
-        end
-      end
-      UPSET_TAP: begin
+      UPSET_LINE_AGE: begin
         upset_bit = rnd() % DW;
-        tap = ((d - 2) & 63) ^ (1 << upset_bit);
-        if (d != 0 && valid_now) begin
-          if (d == 1 && tap < STAGES) expect_override(n + 1, w, OVR_RAW_OR, n, n - 1 - tap);
-          else if (d == 1) expect_override(n + 1, w, OVR_RAW, n, 0);
-          else if (tap < STAGES) expect_override(n + 1, w, OVR_RAW, n - 1 - tap, 0);
-          else expect_override(n + 1, w, OVR_ZERO, 0, 0);
+        valid_now = age > d;
+        valid_flipped = (age ^ (1 << upset_bit)) > d;
+        if (d != 0 && valid_now && !valid_flipped) begin
+          expect_override(n, w, OVR_ZERO, 0, 0);
           seen = 1'b1;
-        end
-      end
-      UPSET_VALID: begin
-        if (d != 0 && !clear_now) begin
-          if (valid_now) expect_override(n + 1, w, OVR_ZERO, 0, 0);
-          else expect_override(n + 1, w, OVR_RAW, n + 1 - d, 0);
-          seen = 1'b1;
-        end
-      end
-      UPSET_ZERO: begin
-        if (d == 0) expect_override(n, w, OVR_ZERO, 0, 0);
-        else expect_override(n, w, OVR_RAW, n, 0);
-        seen = 1'b1;
-      end
-      UPSET_ONE: begin
-        if (d == 1 && valid_now) begin
-          expect_override(n + 1, w, OVR_ZERO, 0, 0);
-          seen = 1'b1;
-        end else if (d >= 2 && valid_now) begin
-          expect_override(n + 1, w, OVR_RAW_OR, n, n + 1 - d);
+        end else if (d != 0 && !valid_now && valid_flipped) begin
+          expect_override(n, w, OVR_RAW, n - d, 0);
           seen = 1'b1;
         end
       end
