@@ -191,10 +191,10 @@ tk_tmr_reg triplets. Each copy reloads the vote every cycle, so a single upset
 is gone after one edge and never reaches a decision. The weights, the shadow
 set and the in-flight entries are SEC-DED protected. Data pipeline registers
 are not hardened, because they flush within the decision latency. The tile and
-tower delays are shift lines with no pointer. A tower delay reads its tap
-through registers that reload every cycle from the active configuration and
-from a triplicated count of the cycles since the last clear, so an upset in
-any of its flops changes the delayed state of one tower for one cycle and
-never shifts its alignment. The three
+tower delays are shift lines with no pointer. A tower delay selects its tap
+with the delay word of the present cycle, and takes the cycles since the last
+clear from a register that reloads every cycle from a triplicated count, so an
+upset in any of its flops changes the delayed state of one tower for one cycle
+and never shifts its alignment. The three
 copies carry keep attributes, and a synthesis test checks that they survive as
 three flops per bit.

@@ -111,7 +111,7 @@ Unprotected flops
      - One sweep
      - Yes
    * - COINC
-     - Tile and tower delay lines, taps and output registers
+     - Tile and tower delay lines and the tower delays' clear age registers
      - One tile or tower state wrong for one cycle, which acts as one false or lost hit and can open a window
      - 48 cycles (longest delay)
      - Yes

@@ -46,10 +46,10 @@ module tk_tower_delay_chk #(
   wire [    STATE_W-1:0] expected = (delay_i == '0) ? state_i :
       (since > 7'(delay_i)) ? past[delay_i-1] : '0;
 
-  // Release every state exactly its delay after it arrived
+  // Release every state exactly the delay of the present cycle after it arrived
   a_aligned :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      steady && delay_i <= DEPTH |-> state_o == expected);
+      delay_i <= DEPTH |-> state_o == expected);
 
   // Count the cycles since the clear exactly as the design does. The count
   // restarts in reset too, so the property holds on the sampled values of the
