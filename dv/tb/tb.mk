@@ -47,7 +47,7 @@ TB_CASES += nominal_lowered width_raised_high
 TB_CASES += hm_status_timing
 
 # New time tag limits used from the cycle after the flywheel start decision
-TB_CASES += nominal_at_flywheel_start
+TB_CASES += nominal_at_flywheel_start tolerance_above_nominal
 
 TESTS += $(addprefix tb_,$(TB_CASES)) tb_global_reset tb_upset
 

@@ -253,8 +253,95 @@ def nominal_at_flywheel_start(stim):
 
 nominal_at_flywheel_start.seed = 143
 
+
+# The time tag uses TIME_NOMINAL (word 7) from d + 16 and TIME_TOLERANCE (word 8)
+# from d + 17, so d + 16 pairs the new nominal with the old tolerance
+MIXED_AFTER_DRAIN = 16
+
+# The synchronizer puts the edge of a pulse that rises in cycle p in p + 2
+PPS_LEAD = 2
+
+# Commits in turn (TIME_NOMINAL, TIME_TOLERANCE, edge in the mixed cycle, edge early
+# on the new limits too). N - T is 0 in the first mixed cycle and -3776 in the second
+TOLERANCE_RUNS = [
+    (20000, 4000, False, False),
+    (4000, 100, True, True),
+    (96000000, 4800, False, False),
+    (1024, 255, True, False),
+]
+
+
+def _commit_limits_at(stim, write, nominal, tolerance):
+    """Write both limits and CTRL.COMMIT from a given cycle on."""
+    stim.timed_wr(write, C.TIME_NOMINAL, nominal)
+    stim.timed_wr(write + 4, C.TIME_TOLERANCE, tolerance)
+    stim.timed_wr(write + 8, C.CTRL, 1)
+    return _last_host(stim)
+
+
+def _check_mixed_edge(model, drain, old, new, early_on_new):
+    """Stop unless the edge falls in d + 16 with the new nominal and old tolerance, and restarts the second there."""
+    mixed = drain + MIXED_AFTER_DRAIN
+    changes = [change for change in model.time_changes if drain < change[0] <= drain + 2 * MIXED_AFTER_DRAIN]
+    wanted = [(mixed, new[0], old[1]), (mixed + 1, new[0], new[1])]
+    if changes != wanted:
+        raise SystemExit("limit changes %s after drain end %d, not %s" % (changes, drain, wanted))
+    if mixed not in model.time.edges:
+        raise SystemExit("no PPS edge in the mixed cycle %d (edges %s)" % (mixed, model.time.edges))
+    if any(abs(edge - mixed) < 2 * MIXED_AFTER_DRAIN for edge in model.time.edges if edge != mixed):
+        raise SystemExit("another PPS edge near the mixed cycle %d" % mixed)
+    if model.time.flywheel_at(mixed):
+        raise SystemExit("the time tag flywheels in the mixed cycle %d" % mixed)
+
+    # Require an edge that the old limits, and where asked the new ones, call early
+    count = (model.time.at(mixed)[0] & 0x7FFFFFF) + 1
+    if count >= old[0] - old[1] or (early_on_new and count >= new[0] - new[1]):
+        raise SystemExit("count %d in %d does not make the edge early on the limits in force alone" % (count, mixed))
+    tag, flywheel = model.time.at(mixed + 1)
+    if tag & 0x7FFFFFF or flywheel:
+        raise SystemExit("the edge in %d does not restart the second" % mixed)
+    return mixed, count
+
+
+def tolerance_above_nominal(stim):
+    """A PPS edge in the cycle that uses a new TIME_NOMINAL at or below the old TIME_TOLERANCE."""
+    origin = casekit.setup(stim)
+    gen = casekit.generator(stim)
+    reset = stim.active.view()
+    limits = (reset.time_nominal, reset.time_tolerance)
+    write = origin + 64
+    last = write
+    corners = []
+
+    for nominal, tolerance, edge, early_on_new in TOLERANCE_RUNS:
+        model, commit = _commit_limits_at(stim, write, nominal, tolerance)
+        write = commit.settle_end + 8
+        if edge:
+            # Place the edge in d + 16 and decide one gamma after the settle
+            mixed = commit.drain + MIXED_AFTER_DRAIN
+            stim.pps_pulse(mixed - PPS_LEAD)
+            corners.append((commit.drain, limits, (nominal, tolerance), early_on_new))
+            last = casekit.mix(gen, commit.settle_end + 64, 1, 260, charged_every=0)
+            write = last + 16
+        limits = (nominal, tolerance)
+    casekit.finish(stim, last)
+
+    # Check each corner on the whole case, then expect the snapshots from it
+    model = casekit.predict(stim)
+    for drain, old, new, early_on_new in corners:
+        mixed, count = _check_mixed_edge(model, drain, old, new, early_on_new)
+        stim.note(
+            "limits %d %d to %d %d: drain end %d, edge in %d with count %d and N - T = %d"
+            % (old[0], old[1], new[0], new[1], drain, mixed, count, new[0] - old[1])
+        )
+        _snapshots_around(stim, model, mixed + 1)
+
+
+tolerance_above_nominal.seed = 144
+
 CASES = {
     "nominal_lowered": nominal_lowered,
     "width_raised_high": width_raised_high,
     "nominal_at_flywheel_start": nominal_at_flywheel_start,
+    "tolerance_above_nominal": tolerance_above_nominal,
 }

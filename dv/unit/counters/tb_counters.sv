@@ -143,6 +143,12 @@ module tb_counters;
   int tolerance_lag = 1;
   int above_nominal = 0;
 
+  // Last edge of the time tag model, with the limits and count it was judged on
+  int edge_at = -1;
+  longint unsigned edge_nominal, edge_tolerance, edge_count, edge_spacing;
+  bit edge_flywheel, edge_taken;
+  int split_runs = 0;
+
   // Last flywheel start from lock in the model
   int fly_start_at = -1;
   longint unsigned fly_start_cyc;
@@ -202,16 +208,24 @@ module tb_counters;
     longint unsigned nominal;
     longint unsigned tolerance;
     bit restart;
+    longint unsigned shortest;
     // Use the limits driven three cycles before, and the reset limits before that
     nominal = n >= CFG_DELAY ? nominal_h[n-CFG_DELAY] : 64'(`TK_DEF_TIME_NOMINAL);
     tolerance = n >= CFG_DELAY ? tolerance_h[n-CFG_DELAY] : 64'(`TK_DEF_TIME_TOLERANCE);
     if (t_fly && t_cyc >= nominal) above_nominal++;
+
+    // A nominal at or below the tolerance leaves no shortest period
+    shortest = nominal > tolerance ? nominal - tolerance : 0;
     e = n >= 3 && pps_h[n-2] && !pps_h[n-3];
     c = t_cyc + 1;
     restart = 1'b0;
-    if (e) edges++;
+    if (e) begin
+      edges++;
+      edge_flywheel = t_fly;
+      edge_spacing  = t_fly && t_last_edge >= 0 ? 64'(n - t_last_edge) : 64'd0;
+    end
     if (!t_fly) begin
-      if (e && c >= nominal - tolerance) begin
+      if (e && c >= shortest) begin
         restart = 1'b1;
         restarts++;
         t_cyc = 0;
@@ -237,7 +251,7 @@ module tb_counters;
       // The spacing is not measured in a local reset or while it is stuck
       measured = !lrst_h[n] && !stuck;
       if (e && !measured) reset_edges++;
-      if (e && measured && t_last_edge >= 0 && spacing >= nominal - tolerance && spacing <= nominal + tolerance) begin
+      if (e && measured && t_last_edge >= 0 && spacing >= shortest && spacing <= nominal + tolerance) begin
         restart = 1'b1;
         reacquires++;
         m_step = (m_step + 1) & 16'hFFFF;
@@ -264,6 +278,13 @@ module tb_counters;
     end
     if (lrst_h[n]) t_last_edge = -1;
     t_sec &= 64'h1F_FFFF;
+    if (e) begin
+      edge_at = n;
+      edge_nominal = nominal;
+      edge_tolerance = tolerance;
+      edge_count = c;
+      edge_taken = restart;
+    end
     if (mission_time_valid) begin
       t_pend_valid = 1'b1;
       t_pend = mission_time[20:0];
@@ -681,6 +702,66 @@ module tb_counters;
              tag_errors - tag_errors_before);
   endtask
 
+  // Bring new limits into use with the nominal one cycle ahead of the tolerance, so
+  // that one cycle judges an edge on the new nominal and the old tolerance. The edge
+  // falls in that cycle plus shift, with a locked count there (spacing 0) or a
+  // spacing from an earlier flywheel edge. taken is the restart or re-acquire that
+  // the rule gives for it.
+  task automatic split_case(input string name, input int unsigned old_nominal,
+                            input int unsigned old_tolerance, input int unsigned new_nominal,
+                            input int unsigned new_tolerance, input int count, input int spacing,
+                            input int shift, input bit taken);
+    int judged;
+    int mixed;
+    int first;
+    int tag_errors_before;
+    longint unsigned want_nominal;
+    longint unsigned want_tolerance;
+
+    // Lock, start to flywheel where asked, then take the old limits. A large old
+    // N + T would hold the lock for long, so the flywheel starts on 1024 and 255.
+    change_limits(1, 1024, 255);
+    repeat (8) step();
+    lock_on_pps(1024);
+    if (spacing != 0) while (!t_fly) step();
+    change_limits(1, old_nominal, old_tolerance);
+    repeat (8) step();
+
+    // Place the judged edge at the planned count, or after a first flywheel edge
+    if (spacing == 0) begin
+      judged = cycle + count - 9;
+    end else begin
+      first = cycle + 10;
+      next_early = first - 2;
+      while (cycle <= first) step();
+      if (!t_fly || edge_at != first) fail($sformatf("%s: no flywheel edge in %0d", name, first));
+      judged = first + spacing;
+    end
+    mixed = judged - shift;
+    change_limits(mixed - CFG_DELAY - cycle, new_nominal, new_tolerance);
+    next_early = judged - 2;
+    tag_errors_before = tag_errors;
+    while (cycle <= judged) step();
+
+    // Check that the model judged the planned edge on the limits of its cycle
+    want_nominal = shift < 0 ? 64'(old_nominal) : 64'(new_nominal);
+    want_tolerance = shift <= 0 ? 64'(old_tolerance) : 64'(new_tolerance);
+    if (edge_at != judged) fail($sformatf("%s: last edge in %0d, planned for %0d", name, edge_at, judged));
+    check(edge_nominal, want_nominal, $sformatf("%s shift %0d: nominal at the edge", name, shift));
+    check(edge_tolerance, want_tolerance, $sformatf("%s shift %0d: tolerance at the edge", name, shift));
+    check(64'(edge_flywheel), 64'(spacing != 0), $sformatf("%s shift %0d: flywheel at the edge", name, shift));
+    if (spacing == 0) check(edge_count, 64'(count), $sformatf("%s shift %0d: count at the edge", name, shift));
+    else check(edge_spacing, 64'(spacing), $sformatf("%s shift %0d: spacing at the edge", name, shift));
+    check(64'(edge_taken), 64'(taken), $sformatf("%s shift %0d: edge taken", name, shift));
+
+    // Run on with the tag compared in every cycle
+    repeat (2000) step();
+    split_runs++;
+    $display("[%0d] %s shift %0d: edge in %0d on nominal %0d tolerance %0d, taken %0d, time tag wrong in %0d cycles",
+             cycle, name, shift, judged, edge_nominal, edge_tolerance, edge_taken,
+             tag_errors - tag_errors_before);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "counters";
@@ -690,6 +771,10 @@ module tb_counters;
     if (test_name == "counters_nominal") begin
       cfg_nominal   = `TK_DEF_TIME_NOMINAL;
       cfg_tolerance = `TK_DEF_TIME_TOLERANCE;
+    end
+    if (test_name == "counters_limits_split") begin
+      pps_mode = 2;
+      pps_period = 1024;
     end
     if (test_name == "counters_nominal_start") begin
       cfg_nominal   = 27'd1024;
@@ -772,6 +857,30 @@ module tb_counters;
       $display("[%0d] start cases %0d, planned starts checked %0d, limit changes %0d", cycle,
                start_runs, start_checked, limit_changes);
       if (start_runs != 49 || limit_changes != 98) fail("a start case or limit change was not run");
+    end else if (test_name == "counters_limits_split") begin
+      // Locked edges in the cycle before, in and after the one with the new nominal and the old
+      // tolerance. N - T is below 0 or exactly 0 in the first three, and in the last it is
+      // positive and calls early an edge that both pairs alone would take.
+      for (int shift = -1; shift <= 1; shift++) begin
+        split_case("locked 1024 255 after 96000000 4800", 96000000, 4800, 1024, 255, 300, 0, shift,
+                   shift == 0);
+        split_case("locked 1024 0 after 96000000 4800", 96000000, 4800, 1024, 0, 300, 0, shift,
+                   shift == 0);
+        split_case("locked 4000 100 after 20000 4000", 20000, 4000, 4000, 100, 300, 0, shift,
+                   shift == 0);
+        split_case("locked 3000 700 after 2000 450", 2000, 450, 3000, 700, 2400, 0, shift, shift != 0);
+      end
+
+      // Flywheel spacings judged in the same three cycles
+      for (int shift = -1; shift <= 1; shift++) begin
+        split_case("flywheel 1024 255 after 20000 4000", 20000, 4000, 1024, 255, 0, 2000, shift,
+                   shift == 0);
+        split_case("flywheel 4000 100 after 20000 4000", 20000, 4000, 4000, 100, 0, 2000, shift,
+                   shift == 0);
+        split_case("flywheel 3000 700 after 2000 450", 2000, 450, 3000, 700, 0, 2400, shift, shift != 0);
+      end
+      $display("[%0d] split cases %0d, limit changes %0d", cycle, split_runs, limit_changes);
+      if (split_runs != 21) fail("a split case was not run");
     end else begin
       // Locked on a nominal PPS
       run_pps(0, 1000, 5200, 300);

@@ -5,7 +5,8 @@ VERILATOR ?= verilator
 
 include dv/unit/run.mk
 
-COUNTERS_TESTS := counters counters_upset counters_stuck counters_nominal counters_nominal_start
+COUNTERS_TESTS := counters counters_upset counters_stuck counters_nominal counters_nominal_start \
+	counters_limits_split
 TESTS += $(COUNTERS_TESTS)
 
 COUNTERS_RTL := rtl/tk_counters.v rtl/tk_counters_count.v rtl/tk_timetag.v rtl/tk_tmr_reg.v rtl/tk_sync_2ff.v \
