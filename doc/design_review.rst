@@ -409,3 +409,23 @@ fix and passes after it.
      - Low
      - The settle waiver names the three bits without a reader, the sum adds a carry of the operand's width, and a second slang pass checks arith-op-mismatch in every file but the two that hold the part-select bases.
      - lint_planted (an unread settle bit, a widened carry and a bare one-bit carry planted in copies)
+   * - 47
+     - TIME_NOMINAL raised from 1,024 to 96,000,000 with the new value in use from the cycle after the flywheel start decision. The step decided with the old limits but subtracted the new nominal, so the cycle field read 1,280 - 96,000,000 modulo 2^27, and every later tag was one second ahead and 258 cycles behind until PPS re-acquired. A lowered nominal gave c - N_new, and the wrap flags of the first flywheel count took the new nominal alone.
+     - Medium
+     - The flywheel start subtracts the nominal in use, kept a cycle longer, and its wrap thresholds add the nominal in use to the limits of the next cycle.
+     - tb_nominal_at_flywheel_start, counters_nominal_start (changes in use from x - 3 to x + 3), a_flywheel_start and a_flywheel_step in tk_counters_chk, the model self-test of the time tag limits
+   * - 48
+     - A commit from TIME_NOMINAL 96,000,000 and TIME_TOLERANCE 4,800 to 1,024 and 0, with a PPS edge in the one cycle in which the new nominal is in use with the old tolerance. The rule restarts the second because c >= N - T, but the shortest period was taken modulo 2^28, so the edge counted as early and the tag stayed a second behind.
+     - Medium
+     - The shortest period and the shortest period less one are clamped at zero where the tolerance reaches or exceeds the nominal.
+     - tb_tolerance_above_nominal, counters_nominal_start (edges in the cycle of the split limits)
+   * - 49
+     - WD_TIMEOUT of a silent unit changed from 64 to 4,096 with the new value held from silent cycle 64. The watch decided from a flag set against the timeout of the cycle before, so it reset the unit at once, where the new timeout applies from the cycle after it is written. A lowered timeout acted a cycle late.
+     - Medium
+     - The watch compares its silent count with the timeout held in the present cycle, and the expiry flag is gone.
+     - fault_wd_change (44 changes around the timeout), a_progress and a_no_early_reset in tk_fault_watch_chk, the watchdog_progress proof
+   * - 50
+     - A tower delay changed from 0 to 5 gave a one-cycle unknown dropout, and from 5 to 0 gave the state of five cycles earlier, because the tap was decoded from the delay of the cycle before while the line took the present state.
+     - Low
+     - The tower delay selects its tap with the delay of the present cycle, like the tile delay, and its checker expects the rule in every cycle.
+     - coinc_delay_change, a_aligned in tk_tower_delay_chk

@@ -46,7 +46,7 @@ TB_CASES += nominal_lowered width_raised_high
 # HM_STATUS reads that meet a window-ending visit
 TB_CASES += hm_status_timing
 
-# New time tag limits used from the cycle after the flywheel start decision
+# New time tag limits used from the flywheel start and in the cycle of split limits
 TB_CASES += nominal_at_flywheel_start tolerance_above_nominal
 
 TESTS += $(addprefix tb_,$(TB_CASES)) tb_global_reset tb_upset
