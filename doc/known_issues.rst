@@ -69,7 +69,7 @@ Implementation
 - The layout is made unit by unit, so paths between units and the glue of tk_top with its voted reset synchronizers are timed only before placement by ``make synth``.
 - In units with macros the equivalence check runs without the synthesis-stage hints, because the stage files leave the macros undefined.
 - The equivalence check of ``make equiv`` takes a plain register as equal to a voted triplet, because it matches registers by their sequential behaviour. It passed on the neuron units with layouts of commit 22c5ec1, which lack the accumulator and parameter copy triplets of the RTL it was compared with, so it cannot show a triplet lost in synthesis or layout. Only the synthesis count of triplicated bits and the routed upset runs of ``make gates`` can.
-- The fast-corner hold slack of tk_counters is 0.189 ns in ``make pnr`` on the RTL of commit 7f07490, under the 0.2 ns that the layout notes aim at but positive, so the layout check passes it.
+- The fast-corner hold slack of tk_counters is 0.191 ns in ``make pnr`` on the RTL of commit b384b45, under the 0.2 ns that the layout notes aim at but positive, so the layout check passes it.
 - The input and output delays of the ports (3.10 ns maximum, and 0.50 ns minimum at the inputs and -0.50 ns at the outputs) are an assumed budget, because the integrating system has not given one.
 - At gate level the netlist shell ties masks, heartbeats and unit resets to idle, so the mask timing, local reset and stuck-state cases cannot run on the netlist.
 
