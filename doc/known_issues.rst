@@ -16,7 +16,7 @@ Design
 - The link receiver's hunt history is not triplicated, so an upset can delay a lock by one frame, with the tower unknown meanwhile.
 - A byte slip of a locked link is recovered within 42 cycles of the first frame at the new alignment, because lock must first drop after four discarded frames. The 32-cycle relock bound holds from the first clean frame after the loss.
 - Synthesis builds the reset gate in front of the three copies of a voted synchronizer (``busy_i`` and ``pps_i``) once, so their first flops share one net. A transient in that gate reaches all three copies, and acts as at most one false or lost edge of the input.
-- The calorimeter flags of a tower are formed with the thresholds in force when its state enters the tower delay, while the specification can be read as forming them on the delayed state. The two differ only in the cycles between a threshold word reading new and the flush of its commit, when no window is open. This was found by reading, and no test compares the flags in those cycles.
+- The calorimeter flags of a tower are formed with the thresholds in force when its state enters the tower delay, while the specification can be read as forming them on the delayed state. The two differ only in the cycles between a threshold word reading new and the flush of its commit, while the commit inhibits windows. This was found by reading, and no test compares the flags in those cycles.
 - A tile whose two readouts both fail is unavailable, so a track in a tower that it vetoes carries UNKNOWN_VETO and no TRACK_CLEAR. Under the reset configuration engine 0 then does not fire and POLICY bit 1 vetoes the event, so those gammas are lost. With the reset veto map a failed tile costs about one gamma in 16 where the gammas spread evenly over the towers, which is below the 97 % acceptance target. An engine that requires TRACK and forbids TRACK_VETOED, with POLICY bit 1 clear, keeps them and flags them UNKNOWN_VETO, as the programmable policy of the requirements allows. The acceptance cases put their stuck readouts on eight different tiles, and no case was run with a failed tile under either configuration.
 
 Verification
