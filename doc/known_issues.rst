@@ -58,7 +58,7 @@ Verification
 Implementation
 --------------
 
-- CI on 2 cores is close to its 60-minute aim and depends on the load of the machine. A ``.ci/run`` of commit 02763c5 in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` passed in 3,176 s (53 minutes), while ``make test-long`` used four other cores for its first 17 minutes. It spent 1,029 s on the simulator builds, 56 s of lint and 92 s of proofs beside the tests, 1,410 s on the tests (220 passed), 5 s on the coverage report and 729 s on the mutants. The builds and the tests are most of the time, so a larger margin needs fewer simulator builds or shorter cases. No 8-core run of that commit was timed.
+- CI on 2 cores misses the half-hour aim of the requirements and depends on the load of the machine. A ``.ci/run`` of commit bb70e79 in a fresh clone with an empty ``HOME`` under ``taskset -c 0,1`` passed in 3,598 s (60 minutes), while ``make test-long`` used four other cores for its first 35 minutes. It spent 1,318 s on the simulator builds, 52 s of lint and 112 s of proofs beside the tests, 1,526 s on the tests (226 passed), 5 s on the coverage report and 744 s on the mutants. A run of commit 02763c5 with the long run beside it for 17 minutes took 3,176 s, so the two figures were not measured under the same load. The builds and the tests are most of the time, so a larger margin needs fewer simulator builds or shorter cases. No 8-core run of that commit was timed.
 - Synthesis builds an adder or incrementer written with ``+`` as a ripple chain of about 0.3 ns a bit at the slow corner wherever its own estimate lets it, so wide sums needed a register stage or a setting. Counters over 16 bits take their high part plus one from triplets built over two cycles, and so does the fault manager's window timer. The paths into the time tag's triplets are built with a 2.00 ns tighter limit (``set_max_delay`` in ``syn/synth_margin.sdc``), which the synthesis script drops before the reports. That limit names the time tag's registers, so it must follow a rename. Without it the counters unit missed the clock by 0.72 ns in ``make synth``.
 - The neuron update keeps one net with a ``keep`` attribute (``sum_leaked`` in ``tk_neuron_update.v``), because synthesis otherwise moves the membrane clear onto the adder operand and layer 1 missed the clock by 0.87 ns and layer 2 by 1.24 ns in ``make synth``. The triplicated register keeps its three copies the same way, because synthesis merges equal registers.
 - The fault manager compares the timeouts of a cycle with the room left in the low bits of WD_RESETS by halves (``enough_units`` in ``tk_fault_mgr.v``), a threshold compare written out for timing with ``+``, ``>=`` and ``==`` on the halves. It was kept as it is.
